@@ -1,0 +1,38 @@
+// regs to dma: descriptor ring, export settings and bus events
+interface qh_dma_csr_if;
+  import qh_pkg::*;
+
+  // weight-load descriptor ring
+  logic ring_enable;
+  logic [AxiAddrWidth-1:0] ring_base;
+  logic [15:0] ring_size;
+  logic [15:0] ring_tail;
+  logic [15:0] ring_head;
+  logic ring_busy;
+  logic ring_error;
+
+  // covariance export
+  logic [AxiAddrWidth-1:0] export_base;
+  logic [NumSlots-1:0] export_enable;
+  logic [7:0] export_period;
+  logic [15:0] aw_timeout;
+
+  // events
+  logic export_done;
+  logic export_skipped;
+  logic export_truncated;
+  logic write_error;
+
+  modport regs(
+      output ring_enable, ring_base, ring_size, ring_tail, export_base, export_enable,
+      output export_period, aw_timeout,
+      input ring_head, ring_busy, ring_error, export_done, export_skipped, export_truncated,
+      input write_error
+  );
+  modport dma(
+      input ring_enable, ring_base, ring_size, ring_tail, export_base, export_enable,
+      input export_period, aw_timeout,
+      output ring_head, ring_busy, ring_error, export_done, export_skipped, export_truncated,
+      output write_error
+  );
+endinterface

@@ -1,0 +1,179 @@
+package qh_pkg;
+
+  // array geometry
+  localparam int unsigned NumInputs = 32;
+  localparam int unsigned NumBeams = 8;
+  localparam int unsigned NumChannels = 256;
+  localparam int unsigned NumSlots = 32;
+  localparam int unsigned InputsPerBeat = 8;
+  localparam int unsigned BeatsPerChannel = 4;
+  localparam int unsigned BeatsPerSpectrum = NumChannels * BeatsPerChannel;
+  localparam int unsigned WeightsPerRow = NumBeams * InputsPerBeat;
+  localparam int unsigned MaxRank = 4;
+
+  // covariance triangle, 528 entries packed row-major over i <= j
+  localparam int unsigned TriEntries = NumInputs * (NumInputs + 1) / 2;
+  localparam int unsigned TriRowEntries = 16;
+  localparam int unsigned TriRows = TriEntries / TriRowEntries;
+
+  // number formats
+  localparam int unsigned SampleWidth = 8;
+  localparam int unsigned WeightWidth = 12;
+  localparam int unsigned BeamWidth = 16;
+  localparam int unsigned BeamAccWidth = 26;
+  localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned CovWidth = 32;
+  localparam int unsigned MantWidth = 18;
+  localparam int unsigned WarmWidth = 16;
+  localparam int unsigned ExpWidth = 6;
+
+  // counts and identifiers
+  localparam int unsigned ChannelWidth = $clog2(NumChannels);
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned BeatWidth = $clog2(BeatsPerChannel);
+  localparam int unsigned TriRowWidth = $clog2(TriRows);
+  localparam int unsigned GenWidth = 8;
+  localparam int unsigned NintWidth = 15;
+  localparam int unsigned SnapCountWidth = 15;
+  localparam int unsigned CountWidth = 32;
+  localparam int unsigned RankWidth = 3;
+
+  // external buses
+  localparam int unsigned AxisInDataWidth = InputsPerBeat * 2 * SampleWidth;
+  localparam int unsigned AxisInUserWidth = 1 + ChannelWidth;
+  localparam int unsigned AxisOutDataWidth = 64;
+  localparam int unsigned AxisOutUserWidth = 2;
+  localparam int unsigned AxilAddrWidth = 20;
+  localparam int unsigned AxilDataWidth = 32;
+  localparam int unsigned AxiAddrWidth = 40;
+  localparam int unsigned AxiDataWidth = 64;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiMaxBurst = 16;
+
+  // host read windows, word addressed within each owner
+  localparam int unsigned WstoreHostAddrWidth = 17;
+  localparam int unsigned QstoreHostAddrWidth = 12;
+
+  // output fifo and admission
+  localparam int unsigned OutFifoDepth = 1536;
+  localparam int unsigned OutBeatsPerSpectrum = NumChannels * NumBeams / 2;
+
+  // fixed read latencies across unit boundaries, request cycle to data cycle
+  localparam int unsigned WeightReadLatency = 3;
+  localparam int unsigned SnapReadLatency = 2;
+  localparam int unsigned AccReadLatency = 2;
+  localparam int unsigned TriReadLatency = 2;
+
+  typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [GenWidth-1:0] gen_t;
+  typedef logic [TriRowWidth-1:0] tri_row_idx_t;
+  typedef logic [NintWidth-1:0] nint_t;
+  typedef logic [SnapCountWidth-1:0] snap_count_t;
+  typedef logic [ShiftWidth-1:0] shift_t;
+  typedef logic [RankWidth-1:0] rank_t;
+
+  typedef struct packed {
+    logic signed [SampleWidth-1:0] im;
+    logic signed [SampleWidth-1:0] re;
+  } sample_t;
+
+  typedef struct packed {
+    logic signed [WeightWidth-1:0] im;
+    logic signed [WeightWidth-1:0] re;
+  } weight_t;
+
+  typedef struct packed {
+    logic signed [BeamWidth-1:0] im;
+    logic signed [BeamWidth-1:0] re;
+  } beam_t;
+
+  typedef struct packed {
+    logic signed [CovWidth-1:0] im;
+    logic signed [CovWidth-1:0] re;
+  } cov_t;
+
+  typedef struct packed {
+    logic signed [MantWidth-1:0] im;
+    logic signed [MantWidth-1:0] re;
+  } mant_t;
+
+  typedef struct packed {
+    logic signed [WarmWidth-1:0] im;
+    logic signed [WarmWidth-1:0] re;
+  } warm_t;
+
+  // sample j of a beat sits at bits [16j+15:16j]
+  typedef sample_t [InputsPerBeat-1:0] beat_data_t;
+
+  // weight of beam b for input j of the beat at index b*8 + j
+  typedef weight_t [WeightsPerRow-1:0] weight_row_t;
+
+  // shift of beam b at bits [4b+3:4b]
+  typedef shift_t [NumBeams-1:0] shift_word_t;
+
+  typedef cov_t [TriRowEntries-1:0] acc_row_t;
+  typedef mant_t [TriRowEntries-1:0] tri_row_t;
+
+  // per-slot tags of a snapshot half
+  typedef struct packed {
+    logic valid;
+    logic clipped;
+    logic start;
+    logic close;
+    gen_t gen;
+  } snap_tag_t;
+
+  typedef snap_tag_t [NumSlots-1:0] snap_tags_t;
+
+  // what the acm reports with a window close
+  typedef struct packed {
+    slot_t slot;
+    gen_t gen;
+    snap_count_t snap_count;
+    snap_count_t clip_count;
+    logic [CovWidth-1:0] mag_or;
+  } close_info_t;
+
+  // solver parameters, sampled when a solve starts
+  typedef struct packed {
+    logic [RankWidth-1:0] columns;
+    logic [7:0] max_iter;
+    logic [15:0] tolerance;
+    logic [15:0] collapse;
+    logic [15:0] alpha;
+  } solver_cfg_t;
+
+  // one solve as it moves from sched through bfp, mgs and proj
+  typedef struct packed {
+    slot_t slot;
+    gen_t gen;
+    channel_t channel;
+    logic loaded;
+    solver_cfg_t cfg;
+  } solve_job_t;
+
+  // framing error kinds
+  typedef enum logic [1:0] {
+    FrameErrNone = 2'd0,
+    FrameErrEarlySos = 2'd1,
+    FrameErrMissingSos = 2'd2,
+    FrameErrChannel = 2'd3
+  } frame_err_e;
+
+  // solve outcomes at a window close
+  typedef enum logic [2:0] {
+    OutcomeSolved = 3'd0,
+    OutcomeUnmapped = 3'd1,
+    OutcomeShort = 3'd2,
+    OutcomeClipped = 3'd3,
+    OutcomeOverrun = 3'd4
+  } outcome_e;
+
+  // upper-triangle entry n = (i, j) with i <= j, row-major
+  function automatic int unsigned tri_index(int unsigned i, int unsigned j);
+    return (i * (2 * NumInputs + 1 - i)) / 2 + (j - i);
+  endfunction
+
+endpackage

@@ -1,0 +1,34 @@
+// regs to sched: schedule and policy settings, outcomes and per-slot status
+interface qh_sched_csr_if;
+  import qh_pkg::*;
+
+  logic enable;
+  nint_t n_int;
+  snap_count_t clip_limit;
+  logic [3:0] stale_limit;
+  solver_cfg_t solver_cfg;
+
+  // one outcome per window close
+  logic outcome_valid;
+  slot_t outcome_slot;
+  outcome_e outcome;
+
+  // slot reached its stale limit
+  logic stale;
+  slot_t stale_slot;
+
+  // a close arrived while the solver was busy
+  logic solver_busy;
+
+  slot_t status_slot;
+  logic [31:0] status_word;
+
+  modport regs(
+      output enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot,
+      input outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word
+  );
+  modport sched(
+      input enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot,
+      output outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word
+  );
+endinterface

@@ -1,0 +1,12 @@
+// wstore to regs: commit outcomes and load completions
+interface qh_wstore_csr_if;
+  import qh_pkg::*;
+
+  logic commit_applied;
+  logic commit_discarded;
+  logic group_done;
+  logic [NumChannels-1:0] loaded;
+
+  modport regs(input commit_applied, commit_discarded, group_done, loaded);
+  modport wstore(output commit_applied, commit_discarded, group_done, loaded);
+endinterface
