@@ -5,10 +5,10 @@ module qh_top
     input logic rst_n,
 
     // sample input
-    input  logic                        s_axis_tvalid,
-    output logic                        s_axis_tready,
-    input  logic [ AxisInDataWidth-1:0] s_axis_tdata,
-    input  logic [ AxisInUserWidth-1:0] s_axis_tuser,
+    input  logic                       s_axis_tvalid,
+    output logic                       s_axis_tready,
+    input  logic [AxisInDataWidth-1:0] s_axis_tdata,
+    input  logic [AxisInUserWidth-1:0] s_axis_tuser,
 
     // beam output
     output logic                        m_axis_tvalid,
@@ -89,9 +89,9 @@ module qh_top
   qh_close_if close ();
   qh_acc_rd_if bfp_acc ();
   qh_acc_rd_if export_acc ();
-  qh_solve_if solve ();
+  qh_solve_if solve_req ();
   qh_matrix_if matrix ();
-  qh_tri_if tri ();
+  qh_tri_if triangle ();
   qh_vec_if mgs_vec ();
   qh_vec_if proj_vec ();
   qh_subspace_if subspace ();
@@ -158,32 +158,32 @@ module qh_top
   );
 
   qh_sched u_sched (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .mark   (mark),
-      .slotmap(slotmap),
-      .close  (close),
-      .solve  (solve),
-      .commit (wproj),
-      .revert (revert),
-      .csr    (sched_csr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mark     (mark),
+      .slotmap  (slotmap),
+      .close    (close),
+      .solve_req(solve_req),
+      .commit   (wproj),
+      .revert   (revert),
+      .csr      (sched_csr)
   );
 
   qh_bfp u_bfp (
       .clk   (clk),
       .rst_n (rst_n),
       .close (close),
-      .solve (solve),
+      .solve_req(solve_req),
       .acc   (bfp_acc),
       .matrix(matrix),
-      .tri   (tri)
+      .triangle(triangle)
   );
 
   // solver
   qh_mvu u_mvu (
       .clk     (clk),
       .rst_n   (rst_n),
-      .tri     (tri),
+      .triangle(triangle),
       .mgs_op  (mgs_vec),
       .proj_op (proj_vec)
   );
