@@ -214,3 +214,43 @@ to a counter clears it. When an event arrives in the cycle a clear takes
 effect, the counter reads 1 afterwards. Interrupt status bits are set by events
 and cleared by writing one. An event in the cycle its bit is cleared leaves the
 bit set. ``irq`` is high while any enabled status bit is set.
+
+Host memory
+-----------
+
+The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
+4 KB boundary, ID 0 for weight-load reads and ID 1 for export writes.
+
+Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
+Bits 39:0 of the first 64-bit word are the address of the channel's 1032-byte
+weight set (8-byte aligned) and bits 7:0 of the second word are the channel.
+The ring holds ``RING_SIZE`` entries. The host advances ``RING_TAIL`` past the
+entries it has written and the block advances ``RING_HEAD`` past each entry
+whose group has been handed to the weight store. Enabling the ring sets
+``RING_HEAD`` to zero. The ring runs while it is enabled and head differs from
+tail, one channel at a time. A read response other than OKAY, on a descriptor
+or on weight data, stops the ring with the channel uncommitted, sets the ring
+error status and raises its interrupt. The ring stays stopped until it is
+disabled and enabled again.
+
+A covariance export record for slot s is placed at ``EXPORT_BASE + s * 8192``.
+It holds 530 beats of 64 bits, written in order, the status beat last.
+
+====== ========================================================================
+beat   contents
+====== ========================================================================
+0      header: slot in 4:0, generation in 15:8, snapshot count in 30:16,
+       clipped count in 46:32, record sequence number in 63:48
+1-528  entry n - 1 of the triangle, real part in 31:0, imaginary part in 63:32
+529    status: bit 0 complete, bit 1 truncated, sequence number in 63:48
+====== ========================================================================
+
+A slot with its export enabled is exported at every ``EXPORT_PERIOD``-th close
+(a period of 0 or 1 exports every close). An export that is due while the write
+side is busy is skipped and counted. If the first burst address is not accepted
+within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
+that burst is then sent with write strobes off, and the export is skipped and
+counted with no further burst. If the ACM's next pass reaches the slot before
+every row has been read, the remaining beats go out with strobes off and the
+status beat marks the record truncated. A write response other than OKAY is
+counted and raises an interrupt.
