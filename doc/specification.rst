@@ -148,7 +148,9 @@ A close reports the slot, the generation of the closing window, the number of
 snapshots and clipped snapshots the window took, and the OR over its entries of
 the magnitudes of both parts. The OR is kept per slot from its latest
 accumulation, so a close without a snapshot in its half reports the right value.
-After a close the slot's 33 rows stay readable until the next pass writes the
+The ACM writes the closing slot again only after ``qh_sched`` reports that
+every reader that must finish first has done so (the decision not to solve, or
+the end of the solver's 33 row reads). After a close the slot's 33 rows stay readable until the next pass writes the
 slot. A read after that returns the stale flag.
 
 Solve and commit

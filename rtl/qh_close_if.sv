@@ -5,6 +5,10 @@ interface qh_close_if;
   logic valid;
   close_info_t info;
 
-  modport source(output valid, info);
+  // sched: every reader that must finish before the slot is written again has done so
+  logic done;
+
+  modport source(output valid, info, input done);
+  modport sched(input valid, info, output done);
   modport sink(input valid, info);
 endinterface

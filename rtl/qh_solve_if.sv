@@ -5,6 +5,9 @@ interface qh_solve_if;
   logic start;
   solve_job_t job;
 
-  modport sched(output start, job);
-  modport bfp(input start, job);
+  // bfp is still reading the closed rows from the acm
+  logic reading;
+
+  modport sched(output start, job, input reading);
+  modport bfp(input start, job, output reading);
 endinterface
