@@ -1,0 +1,21 @@
+bind qh_dma qh_dma_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rlast    (m_axi_rlast),
+    .wload_st_wr    (wload.st_wr),
+    .wload_group_req(wload.group_req),
+    .wload_busy     (wload.busy)
+);

@@ -1,0 +1,112 @@
+module qh_dma_checker
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    m_axi_awvalid,
+    input logic                    m_axi_awready,
+    input logic [AxiAddrWidth-1:0] m_axi_awaddr,
+    input logic [             7:0] m_axi_awlen,
+    input logic                    m_axi_wvalid,
+    input logic                    m_axi_wready,
+    input logic                    m_axi_wlast,
+    input logic                    m_axi_arvalid,
+    input logic                    m_axi_arready,
+    input logic [AxiAddrWidth-1:0] m_axi_araddr,
+    input logic [             7:0] m_axi_arlen,
+    input logic                    m_axi_rvalid,
+    input logic                    m_axi_rready,
+    input logic                    m_axi_rlast,
+    input logic                    wload_st_wr,
+    input logic                    wload_group_req,
+    input logic                    wload_busy
+);
+
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned BeatBytes = AxiDataWidth / 8;
+
+  function automatic logic crosses_page(logic [AxiAddrWidth-1:0] addr, logic [7:0] len);
+    return ({1'b0, addr[11:0]} + 13'((32'(len) + 1) * BeatBytes)) > 13'(PageBytes);
+  endfunction
+
+  // address channels hold until taken
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wlast
+  ));
+
+  // burst shape
+  aw_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen < 8'(AxiMaxBurst) && !crosses_page(
+      m_axi_awaddr, m_axi_awlen
+  ));
+  ar_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen < 8'(AxiMaxBurst) && !crosses_page(
+      m_axi_araddr, m_axi_arlen
+  ));
+
+  // wlast on the beat the burst length calls for, one burst open on w at a time
+  logic [7:0] open_len;
+  logic burst_open;
+  logic [7:0] w_beat;
+  logic aw_take;
+  logic w_take;
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_take  = m_axi_wvalid && m_axi_wready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_len <= '0;
+      burst_open <= 1'b0;
+      w_beat <= '0;
+    end else begin
+      if (aw_take) begin
+        open_len   <= m_axi_awlen;
+        burst_open <= 1'b1;
+      end else if (w_take && m_axi_wlast) burst_open <= 1'b0;
+      if (w_take) w_beat <= m_axi_wlast ? 8'd0 : w_beat + 8'd1;
+    end
+  end
+
+  wlast_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_take |-> burst_open && m_axi_wlast == (w_beat == open_len));
+  aw_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !burst_open);
+
+  // one read burst at a time
+  logic read_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_open <= 1'b0;
+    else if (m_axi_arvalid && m_axi_arready) read_open <= 1'b1;
+    else if (m_axi_rvalid && m_axi_rready && m_axi_rlast) read_open <= 1'b0;
+  end
+
+  single_read :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !read_open);
+
+  // staging belongs to the store while a group is written
+  staging_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wload_st_wr |-> !wload_busy);
+  group_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wload_group_req |-> !wload_busy);
+
+endmodule

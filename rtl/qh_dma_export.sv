@@ -1,0 +1,273 @@
+module qh_dma_export
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // settings and events
+    input  logic [AxiAddrWidth-1:0] export_base,
+    input  logic [    NumSlots-1:0] export_enable,
+    input  logic [             7:0] export_period,
+    input  logic [            15:0] aw_timeout,
+    output logic                    export_done,
+    output logic                    export_skipped,
+    output logic                    export_truncated,
+    output logic                    write_error,
+
+    // write address
+    output logic                    awvalid,
+    input  logic                    awready,
+    output logic [AxiAddrWidth-1:0] awaddr,
+    output logic [             7:0] awlen,
+
+    // write data
+    output logic                      wvalid,
+    input  logic                      wready,
+    output logic [  AxiDataWidth-1:0] wdata,
+    output logic [AxiDataWidth/8-1:0] wstrb,
+    output logic                      wlast,
+
+    // write response
+    input  logic       bvalid,
+    output logic       bready,
+    input  logic [1:0] bresp,
+
+    qh_close_if.sink close,
+    qh_acc_rd_if.requester acc
+);
+
+  localparam int unsigned RecordBeats = TriEntries + 2;
+  localparam int unsigned RecordBeatWidth = $clog2(RecordBeats);
+  localparam int unsigned BurstBeats = AxiMaxBurst;
+  localparam int unsigned BurstCount = (RecordBeats + BurstBeats - 1) / BurstBeats;
+  localparam int unsigned BurstWidth = $clog2(BurstCount);
+  localparam int unsigned LastBurstBeats = RecordBeats - (BurstCount - 1) * BurstBeats;
+  localparam int unsigned RecordStrideWidth = 13;
+  localparam int unsigned OutstandingWidth = 6;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StAddr,
+    StData,
+    StWaitResponses,
+    StFinish
+  } state_e;
+
+  state_e state;
+  close_info_t info;
+  logic [15:0] sequence_number;
+  logic [BurstWidth-1:0] burst;
+  logic [RecordBeatWidth-1:0] record_beat;
+  logic [4:0] burst_beat;
+  logic [15:0] wait_cycles;
+  logic timed_out;
+  logic truncated;
+  logic [OutstandingWidth-1:0] outstanding;
+
+  // per-slot close count for the export period
+  logic [NumSlots-1:0][7:0] close_count;
+  logic close_enabled;
+  logic close_due;
+  assign close_enabled = close.valid && export_enable[close.info.slot];
+  assign close_due = close_enabled &&
+      (export_period <= 8'd1 || close_count[close.info.slot] + 8'd1 >= export_period);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) close_count <= '0;
+    else if (close_enabled) begin
+      if (close_due) close_count[close.info.slot] <= '0;
+      else close_count[close.info.slot] <= close_count[close.info.slot] + 8'd1;
+    end
+  end
+
+  // row buffer, one triangle row at a time
+  acc_row_t row_buffer;
+  tri_row_idx_t buffer_row;
+  logic buffer_valid;
+  logic read_pending;
+  logic [$clog2(TriRowEntries)-1:0] entry_lane;
+  tri_row_idx_t entry_row;
+  logic [RecordBeatWidth-1:0] entry_index;
+  assign entry_index = record_beat - 1'b1;
+  assign entry_row   = tri_row_idx_t'(entry_index >> $clog2(TriRowEntries));
+  assign entry_lane  = entry_index[$clog2(TriRowEntries)-1:0];
+
+  logic is_header;
+  logic is_status;
+  logic beat_ready;
+  logic need_read;
+  assign is_header = record_beat == '0;
+  assign is_status = record_beat == RecordBeatWidth'(RecordBeats - 1);
+  assign need_read = !is_header && !is_status && !truncated && !timed_out &&
+      !(buffer_valid && buffer_row == entry_row);
+  assign beat_ready = state == StData && !need_read;
+
+  logic w_take;
+  assign w_take = beat_ready && (!wvalid || wready);
+
+  logic burst_end;
+  assign burst_end = (burst == BurstWidth'(BurstCount - 1)) ?
+      burst_beat == 5'(LastBurstBeats - 1) : burst_beat == 5'(BurstBeats - 1);
+
+  // acc read request, held until granted
+  assign acc.req = state == StData && need_read && !read_pending;
+  assign acc.slot = info.slot;
+  assign acc.row = entry_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_valid <= 1'b0;
+      read_pending <= 1'b0;
+      buffer_row   <= '0;
+      row_buffer   <= '0;
+    end else begin
+      if (state == StIdle) buffer_valid <= 1'b0;
+      if (acc.req && acc.gnt) read_pending <= 1'b1;
+      if (acc.rvalid && read_pending) begin
+        read_pending <= 1'b0;
+        buffer_valid <= 1'b1;
+        buffer_row   <= entry_row;
+        row_buffer   <= acc.rdata;
+      end
+    end
+  end
+
+  // record sequencing
+  logic all_responses;
+  logic aw_take;
+  logic b_take;
+  assign aw_take = awvalid && awready;
+  assign b_take = bvalid && bready;
+  assign all_responses = outstanding == '0 || (outstanding == OutstandingWidth'(1) && b_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= StIdle;
+      info <= '0;
+      sequence_number <= '0;
+      burst <= '0;
+      record_beat <= '0;
+      burst_beat <= '0;
+      wait_cycles <= '0;
+      timed_out <= 1'b0;
+      truncated <= 1'b0;
+      awvalid <= 1'b0;
+      awaddr <= '0;
+      awlen <= '0;
+      wvalid <= 1'b0;
+      wdata <= '0;
+      wstrb <= '0;
+      wlast <= 1'b0;
+    end else begin
+      if (wvalid && wready) wvalid <= 1'b0;
+
+      unique case (state)
+        StIdle: begin
+          if (close_due) begin
+            info <= close.info;
+            burst <= '0;
+            record_beat <= '0;
+            burst_beat <= '0;
+            wait_cycles <= '0;
+            timed_out <= 1'b0;
+            truncated <= 1'b0;
+            state <= StAddr;
+          end
+        end
+
+        StAddr: begin
+          // the final burst carries the status beat, so it waits for every earlier response
+          if (!awvalid && (burst != BurstWidth'(BurstCount - 1) || all_responses)) begin
+            awvalid <= 1'b1;
+            awaddr <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
+                AxiAddrWidth'({info.slot, {RecordStrideWidth{1'b0}}}) +
+                AxiAddrWidth'({burst, 7'b0});
+            awlen <= (burst == BurstWidth'(BurstCount - 1)) ? 8'(LastBurstBeats - 1) :
+                8'(BurstBeats - 1);
+          end else if (aw_take) begin
+            awvalid <= 1'b0;
+            state   <= StData;
+          end else if (awvalid && burst == '0 && aw_timeout != '0) begin
+            // the address stays up until taken, because AXI forbids withdrawing it
+            wait_cycles <= wait_cycles + 16'd1;
+            if (wait_cycles + 16'd1 >= aw_timeout) timed_out <= 1'b1;
+          end
+        end
+
+        StData: begin
+          if (w_take) begin
+            wvalid <= 1'b1;
+            wlast  <= burst_end;
+            wstrb  <= '1;
+            if (is_header) begin
+              wdata <= {
+                sequence_number,
+                1'b0,
+                info.clip_count,
+                1'b0,
+                info.snap_count,
+                info.gen,
+                3'b000,
+                info.slot
+              };
+            end else if (is_status) begin
+              wdata <= {sequence_number, 46'd0, truncated, !truncated};
+            end else begin
+              wdata <= row_buffer[entry_lane];
+              if (truncated || timed_out) wstrb <= '0;
+            end
+            if (timed_out) wstrb <= '0;
+
+            record_beat <= record_beat + 1'b1;
+            burst_beat  <= burst_beat + 5'd1;
+            if (burst_end) begin
+              burst_beat <= '0;
+              burst <= burst + 1'b1;
+              if (timed_out || burst == BurstWidth'(BurstCount - 1)) state <= StWaitResponses;
+              else state <= StAddr;
+            end
+          end
+        end
+
+        StWaitResponses: begin
+          if (all_responses && !(wvalid && !wready)) state <= StFinish;
+        end
+
+        StFinish: begin
+          sequence_number <= sequence_number + 16'd1;
+          state <= StIdle;
+        end
+
+        default: state <= StIdle;
+      endcase
+
+      // a stale row means the next pass got there first
+      if (acc.rvalid && read_pending && acc.stale) truncated <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + OutstandingWidth'(aw_take) - OutstandingWidth'(b_take);
+  end
+
+  assign bready = rst_n;
+  assign write_error = b_take && bresp != RespOkay;
+  // a timed-out record and a busy skip can land together, so the second waits a cycle
+  logic busy_skip;
+  logic timeout_skip;
+  logic deferred_skip;
+  assign busy_skip = close_due && state != StIdle;
+  assign timeout_skip = state == StFinish && timed_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) deferred_skip <= 1'b0;
+    else deferred_skip <= busy_skip && (timeout_skip || deferred_skip);
+  end
+
+  assign export_skipped = busy_skip || timeout_skip || deferred_skip;
+  assign export_done = state == StFinish && !timed_out;
+  assign export_truncated = state == StFinish && !timed_out && truncated;
+
+endmodule
