@@ -1,0 +1,6 @@
+rtl/asap7/fakeram7_256x256.sv
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeram7_128x64.sv
+rtl/asap7/fakeram_256x128.sv
+rtl/asap7/fakeregfile_128x64.sv
+rtl/asap7/fakeregfile_32x46.sv
