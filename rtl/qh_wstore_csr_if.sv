@@ -5,8 +5,7 @@ interface qh_wstore_csr_if;
   logic commit_applied;
   logic commit_discarded;
   logic group_done;
-  logic [NumChannels-1:0] loaded;
 
-  modport regs(input commit_applied, commit_discarded, group_done, loaded);
-  modport wstore(output commit_applied, commit_discarded, group_done, loaded);
+  modport regs(input commit_applied, commit_discarded, group_done);
+  modport wstore(output commit_applied, commit_discarded, group_done);
 endinterface

@@ -1,0 +1,2 @@
+-f rtl/qh_wstore.f
+dv/unit/wstore/tb_qh_wstore.sv
