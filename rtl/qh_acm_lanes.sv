@@ -1,0 +1,212 @@
+module qh_acm_lanes
+  import qh_pkg::*;
+#(
+    parameter int unsigned AddrWidth = 11
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         stall,
+    input  logic                         issue_valid,
+    input  tri_row_idx_t                 issue_row,
+    input  logic         [AddrWidth-1:0] issue_addr,
+    input  slot_t                        issue_slot,
+    input  logic                         issue_write_only,
+    input  sample_t      [NumInputs-1:0] vector,
+    output logic                         ram_re,
+    output logic         [AddrWidth-1:0] ram_raddr,
+    input  acc_row_t                     ram_rdata,
+    output logic                         ram_we,
+    output logic         [AddrWidth-1:0] ram_waddr,
+    output acc_row_t                     ram_wdata,
+    output slot_t                        write_slot,
+    output logic                         ahead1_valid,
+    output logic         [AddrWidth-1:0] ahead1_addr,
+    output logic                         ahead2_valid,
+    output logic         [AddrWidth-1:0] ahead2_addr,
+    output logic                         commit_valid,
+    output slot_t                        commit_slot,
+    output logic         [ CovWidth-1:0] commit_or,
+    output logic                         empty
+);
+
+  localparam int unsigned IndexWidth = $clog2(NumInputs);
+  localparam int unsigned ProdWidth = 2 * SampleWidth;
+  localparam int unsigned PairWidth = ProdWidth + 1;
+  localparam tri_row_idx_t LastRow = tri_row_idx_t'(TriRows - 1);
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [CovWidth-1:0] mag_t;
+
+  typedef struct packed {
+    logic signed [ProdWidth-1:0] re_re;
+    logic signed [ProdWidth-1:0] im_im;
+    logic signed [ProdWidth-1:0] im_re;
+    logic signed [ProdWidth-1:0] re_im;
+  } product_t;
+
+  typedef struct packed {
+    logic signed [PairWidth-1:0] im;
+    logic signed [PairWidth-1:0] re;
+  } pair_t;
+
+  // row bookkeeping carried down the pipeline
+  typedef struct packed {
+    addr_t addr;
+    slot_t slot;
+    logic  first;
+    logic  last;
+  } tag_t;
+
+  logic [TriRowEntries-1:0][IndexWidth-1:0] input_i;
+  logic [TriRowEntries-1:0][IndexWidth-1:0] input_j;
+
+  logic s0_valid;
+  logic s1_valid;
+  logic s2_valid;
+  logic s3_valid;
+  logic s4_valid;
+  logic s0_write_only;
+  logic s1_write_only;
+  logic s2_write_only;
+  tag_t s0_tag;
+  tag_t s1_tag;
+  tag_t s2_tag;
+  tag_t s3_tag;
+  slot_t s4_slot;
+  logic s4_first;
+  logic s4_last;
+
+  sample_t [TriRowEntries-1:0] operand_a_q;
+  sample_t [TriRowEntries-1:0] operand_b_q;
+  product_t [TriRowEntries-1:0] product_q;
+  pair_t [TriRowEntries-1:0] pair_q;
+  acc_row_t acc_q;
+  acc_row_t sum_q;
+  mag_t row_or;
+  mag_t row_or_q;
+  mag_t run_or_q;
+
+  // operand select
+  qh_tri_lut u_lut (
+      .row    (issue_row),
+      .input_i(input_i),
+      .input_j(input_j)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!stall && issue_valid) begin
+      for (int k = 0; k < TriRowEntries; k++) begin
+        operand_a_q[k] <= vector[input_i[k]];
+        operand_b_q[k] <= vector[input_j[k]];
+      end
+      s0_write_only <= issue_write_only;
+      s0_tag <= '{
+          addr: issue_addr,
+          slot: issue_slot,
+          first: issue_row == '0,
+          last: issue_row == LastRow
+      };
+    end
+  end
+
+  // valid chain, held at s0 while a port read owns the ram
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+    end else begin
+      if (!stall) begin
+        s0_valid <= issue_valid;
+      end
+      s1_valid <= s0_valid && !stall;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_tag <= s0_tag;
+    s2_tag <= s1_tag;
+    s1_write_only <= s0_write_only;
+    s2_write_only <= s1_write_only;
+    s3_tag <= s2_tag;
+    s4_slot <= s3_tag.slot;
+    s4_first <= s3_tag.first;
+    s4_last <= s3_tag.last;
+  end
+
+  // s0: accumulator read and partial products
+  assign ram_re    = s0_valid && !stall && !s0_write_only;
+  assign ram_raddr = s0_tag.addr;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < TriRowEntries; k++) begin
+      product_q[k].re_re <= operand_a_q[k].re * operand_b_q[k].re;
+      product_q[k].im_im <= operand_a_q[k].im * operand_b_q[k].im;
+      product_q[k].im_re <= operand_a_q[k].im * operand_b_q[k].re;
+      product_q[k].re_im <= operand_a_q[k].re * operand_b_q[k].im;
+    end
+  end
+
+  // s1: x_i * conj(x_j)
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < TriRowEntries; k++) begin
+      pair_q[k].re <= PairWidth'(product_q[k].re_re) + PairWidth'(product_q[k].im_im);
+      pair_q[k].im <= PairWidth'(product_q[k].im_re) - PairWidth'(product_q[k].re_im);
+    end
+    acc_q <= ram_rdata;
+  end
+
+  // s2: accumulate, or start from zero on a window's first snapshot
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < TriRowEntries; k++) begin
+      if (s2_write_only) begin
+        sum_q[k].re <= CovWidth'(pair_q[k].re);
+        sum_q[k].im <= CovWidth'(pair_q[k].im);
+      end else begin
+        sum_q[k].re <= acc_q[k].re + CovWidth'(pair_q[k].re);
+        sum_q[k].im <= acc_q[k].im + CovWidth'(pair_q[k].im);
+      end
+    end
+  end
+
+  // s3: write back and magnitude or
+  assign ram_we     = s3_valid;
+  assign ram_waddr  = s3_tag.addr;
+  assign ram_wdata  = sum_q;
+  assign write_slot = s3_tag.slot;
+
+  always_comb begin
+    row_or = '0;
+    for (int k = 0; k < TriRowEntries; k++) begin
+      row_or |= sum_q[k].re[CovWidth-1] ? -sum_q[k].re : sum_q[k].re;
+      row_or |= sum_q[k].im[CovWidth-1] ? -sum_q[k].im : sum_q[k].im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_or_q <= row_or;
+  end
+
+  // s4: or over the slot's rows
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      run_or_q <= commit_or;
+    end
+  end
+
+  assign commit_or    = (s4_first ? '0 : run_or_q) | row_or_q;
+  assign commit_valid = s4_valid && s4_last;
+  assign commit_slot  = s4_slot;
+
+  assign ahead1_valid = s2_valid;
+  assign ahead1_addr  = s2_tag.addr;
+  assign ahead2_valid = s1_valid;
+  assign ahead2_addr  = s1_tag.addr;
+  assign empty        = !(s0_valid || s1_valid || s2_valid || s3_valid || s4_valid);
+
+endmodule
