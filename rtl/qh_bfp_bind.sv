@@ -1,0 +1,22 @@
+bind qh_bfp qh_bfp_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .close_valid  (close.valid),
+    .close_slot   (close.info.slot),
+    .start        (solve_req.start),
+    .start_slot   (solve_req.job.slot),
+    .reading      (solve_req.reading),
+    .active       (active_q),
+    .acc_req      (acc.req),
+    .acc_gnt      (acc.gnt),
+    .acc_slot     (acc.slot),
+    .acc_row      (acc.row),
+    .acc_rvalid   (acc.rvalid),
+    .acc_rdata    (acc.rdata),
+    .acc_stale    (acc.stale),
+    .exponent     (exponent_q),
+    .convert_valid(convert_valid),
+    .matrix_valid (matrix.valid),
+    .tri_rd_en    (triangle.rd_en),
+    .tri_rd_row   (triangle.rd_row)
+);
