@@ -17,7 +17,7 @@ interface qh_sched_csr_if;
   logic stale;
   slot_t stale_slot;
 
-  // a close arrived while the solver was busy
+  // a solve is in flight, from its start until its commit is applied or discarded
   logic solver_busy;
 
   slot_t status_slot;

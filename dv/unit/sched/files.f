@@ -1,0 +1,2 @@
+-f rtl/qh_sched.f
+dv/unit/sched/tb_qh_sched.sv

@@ -1,0 +1,869 @@
+module tb_qh_sched;
+  import qh_pkg::*;
+
+  localparam int unsigned Seed = 32'd20240611;
+  localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned ReadCycles = 33;
+  localparam int unsigned ReadDelay = 2;
+
+  typedef struct {
+    int first;
+    int last;
+  } window_t;
+
+  typedef struct {
+    close_info_t info;
+    bit solved;
+  } sent_close_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  qh_mark_if mark ();
+  qh_slotmap_if slotmap ();
+  qh_close_if close ();
+  qh_solve_if solve_req ();
+  qh_wproj_if wproj ();
+  qh_revert_if revert ();
+  qh_sched_csr_if csr ();
+
+  qh_sched u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mark     (mark),
+      .slotmap  (slotmap),
+      .close    (close),
+      .solve_req(solve_req),
+      .commit   (wproj),
+      .revert   (revert),
+      .csr      (csr)
+  );
+
+  // stimulus knobs, changed only on the falling edge
+  bit run_boundaries;
+  int gap_min;
+  int gap_max;
+  int short_gap_pct;
+  int abort_pct;
+  int acm_busy_pct;
+  int clip_pct;
+  int commit_latency;
+  bit acm_wait_done;
+  bit check_order;
+  bit [NumSlots-1:0] table_request_valid;
+  bit [NumSlots-1:0] table_request_map;
+  channel_t table_request_channel[NumSlots];
+  bit sweep_request;
+  bit sweep_busy;
+
+  // table as driven
+  bit [NumSlots-1:0] tb_mapped;
+  channel_t tb_channel[NumSlots];
+  gen_t tb_gen[NumSlots];
+
+  // reference model state
+  int cycle;
+  int boundary_count;
+  int latch_boundary;
+  bit latch_now;
+  int gap_left;
+  int last_gap;
+
+  bit model_running;
+  bit model_restart_request;
+  bit enable_prev;
+  int model_restart_at;
+  int model_n;
+  int model_p;
+  nint_t model_n_active;
+  bit [NumSlots-1:0] exp_start;
+  bit [NumSlots-1:0] exp_close;
+  bit [NumSlots-1:0] open_window;
+  int window_first[NumSlots];
+  window_t closing[NumSlots][$];
+  int remap_log[NumSlots][$];
+
+  // ingest and acm models
+  bit capturing;
+  bit capture_aborted;
+  int capture_cycles;
+  bit [NumSlots-1:0] capture_start;
+  bit [NumSlots-1:0] capture_close;
+  bit [NumSlots-1:0] capture_valid;
+  bit [NumSlots-1:0] capture_clip;
+  gen_t capture_gen[NumSlots];
+  bit done_half;
+  bit [NumSlots-1:0] done_start;
+  bit [NumSlots-1:0] done_close;
+  bit [NumSlots-1:0] done_valid;
+  bit [NumSlots-1:0] done_clip;
+  gen_t done_gen[NumSlots];
+  bit acm_window[NumSlots];
+  gen_t acm_gen[NumSlots];
+  int acm_count[NumSlots];
+  int acm_clip[NumSlots];
+  close_info_t close_queue[$];
+  sent_close_t sent_closes[$];
+  int close_spacing;
+  int closes_sent;
+  int dones_seen;
+
+  // solve, read and commit models
+  bit model_busy;
+  slot_t model_busy_slot;
+  gen_t model_busy_gen;
+  int read_start_at;
+  int read_end_at;
+  int commit_at;
+  bit expect_outcome;
+  slot_t expect_slot;
+  outcome_e expect_kind;
+  bit expect_start;
+  solve_job_t expect_job;
+  bit [NumSlots-1:0] decision_mapped;
+  bit [NumSlots-1:0] remap_now;
+  bit [NumSlots-1:0] remap_prev;
+  int fail_count[NumSlots];
+  outcome_e last_outcome[NumSlots];
+  bit outcome_seen[NumSlots];
+
+  // statistics per phase
+  int outcome_total[5];
+  int stale_total[NumSlots];
+  int short_closes[NumSlots];
+  int first_spectrum_closes[NumSlots];
+  int first_spectrum_short[NumSlots];
+  int last_close_slot;
+  int pending_kept;
+  int sweep_slot;
+  int sweep_stage;
+
+  function automatic int roll(int pct);
+    return int'($urandom_range(99, 0)) < pct;
+  endfunction
+
+  function automatic bit window_short(int slot, window_t window);
+    foreach (remap_log[slot][i]) begin
+      if (remap_log[slot][i] > window.first && remap_log[slot][i] <= window.last) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // schedule reference, written from the window definition
+  task automatic schedule_step(int boundary_index);
+    int spectrum;
+    int offset;
+    if (!csr.enable) begin
+      model_running = 1'b0;
+    end
+    if (csr.enable && (model_restart_request || csr.n_int != model_n_active)) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (open_window[s]) begin
+          exp_start[s]   = 1'b0;
+          open_window[s] = 1'b0;
+        end
+      end
+      model_restart_request = 1'b0;
+      model_running = 1'b1;
+      model_restart_at = boundary_index;
+      model_n_active = csr.n_int;
+      model_n = int'(csr.n_int);
+      model_p = model_n / NumSlots;
+      last_close_slot = -1;
+    end
+    if (!model_running) return;
+    spectrum = boundary_index - model_restart_at;
+    for (int s = 0; s < NumSlots; s++) begin
+      offset = spectrum - s * model_p;
+      if (offset >= 0 && offset % model_n == 0) begin
+        exp_start[s] = 1'b1;
+        open_window[s] = 1'b1;
+        window_first[s] = boundary_index;
+      end
+      if (offset + 1 >= model_n && (offset + 1) % model_n == 0 && open_window[s]) begin
+        exp_close[s]   = 1'b1;
+        open_window[s] = 1'b0;
+        closing[s].push_back('{first: window_first[s], last: boundary_index});
+      end
+    end
+  endtask
+
+  // acm: closes before starts, then the snapshot
+  task automatic acm_take_half();
+    close_info_t info;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (done_close[s] && !done_start[s] && done_valid[s] && acm_window[s]) begin
+        acm_count[s]++;
+        if (done_clip[s]) acm_clip[s]++;
+      end
+      if (done_close[s]) begin
+        info = '0;
+        info.slot = slot_t'(s);
+        info.gen = acm_gen[s];
+        info.snap_count = snap_count_t'(acm_count[s]);
+        info.clip_count = snap_count_t'(acm_clip[s]);
+        close_queue.push_back(info);
+        acm_window[s] = 1'b0;
+      end
+      if (done_start[s]) begin
+        acm_window[s] = 1'b1;
+        acm_gen[s] = done_gen[s];
+        acm_count[s] = 0;
+        acm_clip[s] = 0;
+      end
+      if (!done_close[s] && done_valid[s] && acm_window[s]) begin
+        acm_count[s]++;
+        if (done_clip[s]) acm_clip[s]++;
+      end
+    end
+  endtask
+
+  // outcome seen at the port, decided one cycle earlier
+  task automatic take_outcome(slot_t slot, outcome_e kind);
+    int base;
+    bit raise;
+    outcome_total[kind]++;
+    last_outcome[slot] = kind;
+    outcome_seen[slot] = 1'b1;
+    raise = kind != OutcomeUnmapped && decision_mapped[slot] && !remap_prev[slot];
+    base = fail_count[slot];
+    if (raise) begin
+      fail_count[slot] = base == 15 ? 15 : base + 1;
+    end
+    if (raise && csr.stale_limit != 0 && fail_count[slot] == int'(csr.stale_limit) &&
+        base != int'(csr.stale_limit)) begin
+      if (!csr.stale || csr.stale_slot != slot || revert.revert != NumSlots'(1) << slot) begin
+        $fatal(1, "cycle %0d: stale expected for slot %0d", cycle, slot);
+      end
+      stale_total[slot]++;
+    end else if (csr.stale || revert.revert != '0) begin
+      $fatal(1, "cycle %0d: unexpected stale event", cycle);
+    end
+  endtask
+
+  // main model, one pass a cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark.boundary <= 1'b0;
+      mark.handover <= 1'b0;
+      mark.carried_start <= '0;
+      mark.carried_close <= '0;
+      slotmap.remap <= '0;
+      close.valid <= 1'b0;
+      close.info <= '0;
+      solve_req.reading <= 1'b0;
+      wproj.commit_done <= 1'b0;
+      wproj.commit_applied <= 1'b0;
+      wproj.commit_req <= 1'b0;
+      wproj.commit_slot <= '0;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      remap_prev = remap_now;
+      remap_now  = slotmap.remap;
+
+      // outcome and solve start of a close taken last cycle
+      if (csr.outcome_valid) begin
+        if (expect_outcome) begin
+          if (csr.outcome_slot != expect_slot || csr.outcome != expect_kind) begin
+            $fatal(1, "cycle %0d: outcome slot %0d kind %0d, expected slot %0d kind %0d", cycle,
+                   csr.outcome_slot, csr.outcome, expect_slot, expect_kind);
+          end
+        end else begin
+          $fatal(1, "cycle %0d: outcome for slot %0d without a close", cycle, csr.outcome_slot);
+        end
+        take_outcome(csr.outcome_slot, csr.outcome);
+      end else begin
+        if (expect_outcome) $fatal(1, "cycle %0d: close without an outcome", cycle);
+        if (csr.stale || revert.revert != '0) $fatal(1, "cycle %0d: stale without outcome", cycle);
+      end
+      if (solve_req.start != expect_start) begin
+        $fatal(1, "cycle %0d: solve start %0b, expected %0b", cycle, solve_req.start, expect_start);
+      end
+      if (expect_start && solve_req.job != expect_job) begin
+        $fatal(1, "cycle %0d: solve job differs", cycle);
+      end
+      expect_outcome = 1'b0;
+      expect_start   = 1'b0;
+      if (csr.solver_busy != model_busy) begin
+        $fatal(1, "cycle %0d: solver busy %0b, expected %0b", cycle, csr.solver_busy, model_busy);
+      end
+
+      // releases come in close order, a solved one after its rows are read
+      if (close.done) begin
+        if (sent_closes.size() == 0) $fatal(1, "cycle %0d: release without a close", cycle);
+        if (sent_closes[0].solved && cycle <= read_end_at) begin
+          $fatal(1, "cycle %0d: release before the solver read the rows", cycle);
+        end
+        void'(sent_closes.pop_front());
+        dones_seen++;
+      end
+
+      // failure counts drop on a remap and on an applied commit
+      for (int s = 0; s < NumSlots; s++) begin
+        if (remap_now[s]) fail_count[s] = 0;
+      end
+      decision_mapped = tb_mapped;
+
+      // enable edge for the restart rule
+      if (csr.enable && !enable_prev) model_restart_request = 1'b1;
+      enable_prev = csr.enable;
+
+      // capture begins the cycle after a boundary; sched acts in the same cycle
+      if (latch_now) begin
+        schedule_step(latch_boundary);
+        if (mark.start != exp_start || mark.close != exp_close) begin
+          $fatal(1, "cycle %0d: marks start %h close %h, expected %h %h", cycle, mark.start,
+                 mark.close, exp_start, exp_close);
+        end
+        if (capturing) begin
+          capture_start = mark.start & ~(mark.handover ? mark.carried_start : '0);
+          capture_close = mark.close & ~(mark.handover ? mark.carried_close : '0);
+          capture_valid = tb_mapped;
+          for (int s = 0; s < NumSlots; s++) begin
+            capture_gen[s]  = tb_gen[s];
+            capture_clip[s] = roll(clip_pct);
+          end
+        end
+        if (mark.handover) begin
+          exp_start &= ~mark.carried_start;
+          exp_close &= ~mark.carried_close;
+        end else if ((exp_start | exp_close) != '0) begin
+          pending_kept++;
+        end
+        latch_now = 1'b0;
+      end
+      if (capturing) capture_cycles++;
+
+      // a boundary in this cycle: finish the capture, hand over, start the next
+      mark.handover <= 1'b0;
+      if (mark.boundary) begin
+        if (capturing && !capture_aborted && capture_cycles >= 3) begin
+          done_half  = 1'b1;
+          done_start = capture_start;
+          done_close = capture_close;
+          done_valid = capture_valid;
+          done_clip  = capture_clip;
+          done_gen   = capture_gen;
+        end
+        capturing = 1'b0;
+        if (done_half && roll(acm_busy_pct)) begin
+          // acm still busy: no capture, the half waits
+        end else begin
+          if (done_half) begin
+            mark.handover <= 1'b1;
+            mark.carried_start <= done_start;
+            mark.carried_close <= done_close;
+            acm_take_half();
+            done_half = 1'b0;
+          end
+          capturing = 1'b1;
+          capture_aborted = roll(abort_pct);
+          capture_cycles = 0;
+          capture_start = '0;
+          capture_close = '0;
+        end
+        latch_now = 1'b1;
+        latch_boundary = boundary_count;
+      end
+
+      // close decision reference
+      if (close.valid) begin
+        window_t window;
+        slot_t slot;
+        outcome_e kind;
+        slot = close.info.slot;
+        if (closing[slot].size() == 0)
+          $fatal(1, "cycle %0d: close of slot %0d not due", cycle, slot);
+        window = closing[slot].pop_front();
+        if (!tb_mapped[slot]) begin
+          kind = OutcomeUnmapped;
+        end else if (close.info.gen != tb_gen[slot] || window_short(slot, window)) begin
+          kind = OutcomeShort;
+          short_closes[slot]++;
+        end else if (close.info.clip_count > csr.clip_limit) begin
+          kind = OutcomeClipped;
+        end else if (model_busy) begin
+          kind = OutcomeOverrun;
+        end else begin
+          kind = OutcomeSolved;
+        end
+        if (remap_log[slot].size() != 0 && window.first == remap_log[slot][$]) begin
+          first_spectrum_closes[slot]++;
+          if (kind == OutcomeShort) first_spectrum_short[slot]++;
+        end
+        if (window.first > model_restart_at) begin
+          if (check_order && last_close_slot >= 0 &&
+              int'(slot) != (last_close_slot + 1) % NumSlots) begin
+            $fatal(1, "cycle %0d: close of slot %0d after slot %0d", cycle, slot, last_close_slot);
+          end
+          last_close_slot = int'(slot);
+        end
+        expect_outcome = 1'b1;
+        expect_slot = slot;
+        expect_kind = kind;
+        sent_closes.push_back('{info: close.info, solved: kind == OutcomeSolved});
+        if (kind == OutcomeSolved) begin
+          expect_start = 1'b1;
+          expect_job = '{
+              slot: slot,
+              gen: close.info.gen,
+              channel: tb_channel[slot],
+              loaded: 1'b1,
+              cfg: csr.solver_cfg
+          };
+          model_busy = 1'b1;
+          model_busy_slot = slot;
+          model_busy_gen = close.info.gen;
+          read_start_at = cycle + 1 + ReadDelay;
+          read_end_at = read_start_at + ReadCycles;
+          commit_at = cycle + 1 + commit_latency;
+        end
+      end
+
+      // solver reads its rows, then commits
+      solve_req.reading <= (cycle + 1 >= read_start_at) && (cycle + 1 < read_end_at);
+      wproj.commit_done <= 1'b0;
+      wproj.commit_applied <= 1'b0;
+      if (wproj.commit_done) begin
+        model_busy = 1'b0;
+      end
+      if (model_busy && cycle + 1 == commit_at) begin
+        wproj.commit_done <= 1'b1;
+        wproj.commit_slot <= model_busy_slot;
+        wproj.commit_applied <= tb_mapped[model_busy_slot] && tb_gen[model_busy_slot] ==
+            model_busy_gen;
+      end
+      if (wproj.commit_done && wproj.commit_applied) begin
+        fail_count[wproj.commit_slot] = 0;
+      end
+
+      // present the next close
+      close.valid <= 1'b0;
+      if (close.valid) begin
+        closes_sent++;
+        close_spacing = int'($urandom_range(3, 1));
+      end else if (close_spacing > 0) begin
+        close_spacing--;
+      end
+      if (!close.valid && close_spacing == 0 && close_queue.size() != 0 &&
+          (!acm_wait_done || closes_sent == dones_seen)) begin
+        close.valid <= 1'b1;
+        close.info  <= close_queue.pop_front();
+      end
+
+      // boundary generator and slot table
+      mark.boundary <= 1'b0;
+      slotmap.remap <= '0;
+      if (run_boundaries && gap_left == 0) begin
+        bit [NumSlots-1:0] remap;
+        remap = '0;
+        boundary_count++;
+        for (int s = 0; s < NumSlots; s++) begin
+          if (table_request_valid[s] &&
+              (tb_mapped[s] != table_request_map[s] ||
+               (table_request_map[s] && tb_channel[s] != table_request_channel[s]))) begin
+            remap[s] = 1'b1;
+            tb_mapped[s] = table_request_map[s];
+            tb_channel[s] = table_request_channel[s];
+            tb_gen[s] = tb_gen[s] + 1'b1;
+            remap_log[s].push_back(boundary_count);
+          end
+        end
+        table_request_valid = '0;
+        mark.boundary <= 1'b1;
+        slotmap.remap <= remap;
+        if (roll(short_gap_pct)) begin
+          gap_left = int'($urandom_range(1, 0));
+        end else begin
+          gap_left = int'($urandom_range(gap_max, gap_min));
+        end
+      end else if (gap_left > 0) begin
+        gap_left--;
+      end
+      for (int s = 0; s < NumSlots; s++) begin
+        slotmap.mapped[s]  <= tb_mapped[s];
+        slotmap.channel[s] <= tb_channel[s];
+        slotmap.gen[s]     <= tb_gen[s];
+      end
+
+      // status sweep, two cycles from index to word
+      if (sweep_request && !sweep_busy) begin
+        sweep_busy  = 1'b1;
+        sweep_slot  = 0;
+        sweep_stage = 0;
+      end
+      if (sweep_busy) begin
+        if (sweep_stage >= 2) begin
+          int s;
+          logic [31:0] word;
+          s = sweep_slot - 2;
+          word = {
+            tb_channel[s],
+            tb_gen[s],
+            outcome_seen[s],
+            last_outcome[s],
+            4'(fail_count[s]),
+            1'b0,
+            open_window[s] ? window_short(
+              s, '{first: window_first[s], last: boundary_count}
+            ) : csr.status_word[6],
+            model_busy && model_busy_slot == slot_t'(s),
+            exp_close[s],
+            exp_start[s],
+            open_window[s],
+            revert.use_projected[s],
+            tb_mapped[s]
+          };
+          if (!tb_mapped[s]) word[31:24] = csr.status_word[31:24];
+          if (csr.status_word != word) begin
+            $fatal(1, "cycle %0d: status of slot %0d is %h, expected %h", cycle, s,
+                   csr.status_word, word);
+          end
+        end
+        if (sweep_slot < NumSlots) csr.status_slot <= slot_t'(sweep_slot);
+        sweep_slot++;
+        sweep_stage++;
+        if (sweep_slot == NumSlots + 2) sweep_busy = 1'b0;
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no result after %0d cycles", WatchdogCycles);
+  end
+
+  task automatic wait_spectra(int count);
+    int target;
+    target = boundary_count + count;
+    while (boundary_count < target) @(negedge clk);
+  endtask
+
+  task automatic settle();
+    @(negedge clk);
+    run_boundaries = 1'b0;
+    while (latch_now || close_queue.size() != 0 || closes_sent != dones_seen || model_busy ||
+           close.valid)
+      @(negedge clk);
+    repeat (40) @(negedge clk);
+  endtask
+
+  // wait until the mark for the next spectrum has just been set
+  task automatic wait_start_issued(int slot);
+    bit previous;
+    previous = exp_start[slot];
+    forever begin
+      @(negedge clk);
+      if (exp_start[slot] && !previous) break;
+      previous = exp_start[slot];
+    end
+  endtask
+
+  // wait for a quiet point just before the boundary that begins the slot's
+  // next window, less `early` spectra
+  task automatic wait_before_start(int slot, int early);
+    int target;
+    int offset;
+    target = boundary_count + 2 + early;
+    forever begin
+      offset = target - model_restart_at - slot * model_p;
+      if (offset >= 0 && offset % model_n == 0) break;
+      target++;
+    end
+    target -= early;
+    while (boundary_count < target - 1) @(negedge clk);
+    quiet_point();
+    if (boundary_count != target - 1) $fatal(1, "missed the boundary before %0d", target);
+  endtask
+
+  task automatic sweep();
+    @(negedge clk);
+    sweep_request = 1'b1;
+    @(negedge clk);
+    sweep_request = 1'b0;
+    while (sweep_busy) @(negedge clk);
+  endtask
+
+  task automatic clear_stats();
+    foreach (outcome_total[i]) outcome_total[i] = 0;
+    foreach (short_closes[s]) begin
+      short_closes[s] = 0;
+      first_spectrum_closes[s] = 0;
+      first_spectrum_short[s] = 0;
+    end
+    pending_kept = 0;
+  endtask
+
+  task automatic resume();
+    @(negedge clk);
+    run_boundaries = 1'b1;
+  endtask
+
+  // change a register in the middle of a spectrum, clear of the boundary pipeline
+  task automatic quiet_point();
+    do @(negedge clk); while (!(gap_left >= 3 && !latch_now && !mark.boundary));
+  endtask
+
+  // model and stimulus state, set while the design is in reset
+  task automatic model_init();
+    run_boundaries = 1'b0;
+    gap_min = 8;
+    gap_max = 12;
+    short_gap_pct = 0;
+    abort_pct = 0;
+    acm_busy_pct = 0;
+    clip_pct = 0;
+    commit_latency = 60;
+    acm_wait_done = 1'b1;
+    check_order = 1'b1;
+    table_request_valid = '0;
+    sweep_request = 1'b0;
+    sweep_busy = 1'b0;
+    gap_left = 0;
+    latch_now = 1'b0;
+    boundary_count = 0;
+    closes_sent = 0;
+    dones_seen = 0;
+    close_spacing = 0;
+    model_busy = 1'b0;
+    read_start_at = 0;
+    read_end_at = 0;
+    commit_at = 0;
+    expect_outcome = 1'b0;
+    expect_start = 1'b0;
+    model_running = 1'b0;
+    model_restart_request = 1'b0;
+    model_n_active = '0;
+    enable_prev = 1'b0;
+    exp_start = '0;
+    exp_close = '0;
+    open_window = '0;
+    capturing = 1'b0;
+    done_half = 1'b0;
+    remap_now = '0;
+    remap_prev = '0;
+    last_close_slot = -1;
+    for (int s = 0; s < NumSlots; s++) begin
+      tb_mapped[s] = 1'b1;
+      tb_channel[s] = channel_t'(8 * s + 3);
+      tb_gen[s] = gen_t'($urandom());
+      fail_count[s] = 0;
+      outcome_seen[s] = 1'b0;
+      last_outcome[s] = OutcomeSolved;
+      stale_total[s] = 0;
+      acm_window[s] = 1'b0;
+    end
+    csr.enable = 1'b0;
+    csr.n_int = 15'd1024;
+    csr.clip_limit = 15'h7fff;
+    csr.stale_limit = 4'd0;
+    csr.solver_cfg = solver_cfg_t'({$urandom(), $urandom()});
+    csr.status_slot = '0;
+    revert.use_projected = $urandom();
+    wproj.commit_req = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      closing[s].delete();
+      remap_log[s].delete();
+    end
+    close_queue.delete();
+    sent_closes.delete();
+    model_restart_at = 0;
+    clear_stats();
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    rst_n = 1'b0;
+    model_init();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    clear_stats();
+
+    // N_int 1024: every slot closes in order, every close solved, clip count at the limit
+    clip_pct = 100;
+    csr.clip_limit = 15'd1024;
+    resume();
+    wait_spectra(3);
+    quiet_point();
+    csr.enable = 1'b1;
+    wait_spectra(2 * 1024 + 64);
+    settle();
+    if (outcome_total[OutcomeSolved] < NumSlots || outcome_total[OutcomeSolved] !=
+        outcome_total[0] + outcome_total[1] + outcome_total[2] + outcome_total[3] +
+        outcome_total[4]) begin
+      $fatal(1, "N_int 1024: %0d solved closes", outcome_total[OutcomeSolved]);
+    end
+    sweep();
+    $display("N_int 1024: %0d closes solved", outcome_total[OutcomeSolved]);
+
+    // N_int 1120 restarts the schedule and discards every open window
+    clear_stats();
+    clip_pct = 0;
+    csr.clip_limit = 15'h7fff;
+    short_gap_pct = 2;
+    resume();
+    wait_spectra(5);
+    quiet_point();
+    csr.n_int = 15'd1120;
+    wait_spectra(2 * 1120 + 80);
+    settle();
+    if (outcome_total[OutcomeShort] != 0 || outcome_total[OutcomeSolved] < NumSlots) begin
+      $fatal(1, "N_int 1120: %0d short, %0d solved", outcome_total[OutcomeShort],
+             outcome_total[OutcomeSolved]);
+    end
+    $display("N_int 1120: %0d solved, open windows dropped without an outcome",
+             outcome_total[OutcomeSolved]);
+
+    // remaps in the middle of windows, at a window's first spectrum, and after a close mark
+    clear_stats();
+    check_order = 1'b0;
+    resume();
+    wait_spectra(5 * 35 + 500);
+    quiet_point();
+    table_request_valid[5] = 1'b1;
+    table_request_map[5] = 1'b1;
+    table_request_channel[5] = 8'd200;
+    table_request_valid[9] = 1'b1;
+    table_request_map[9] = 1'b0;
+    table_request_channel[9] = tb_channel[9];
+    wait_spectra(300);
+    quiet_point();
+    table_request_valid[9] = 1'b1;
+    table_request_map[9] = 1'b1;
+    table_request_channel[9] = 8'd201;
+    wait_spectra(100);
+    short_gap_pct = 0;
+    wait_before_start(12, 0);
+    table_request_valid[12] = 1'b1;
+    table_request_map[12] = 1'b1;
+    table_request_channel[12] = 8'd202;
+    wait_before_start(14, 1);
+    table_request_valid[14] = 1'b1;
+    table_request_map[14] = 1'b1;
+    table_request_channel[14] = 8'd203;
+    wait_spectra(1200);
+    settle();
+    if (short_closes[5] == 0 || short_closes[9] == 0 || short_closes[14] == 0) begin
+      $fatal(1, "remap: no short close for slots 5, 9 and 14");
+    end
+    if (first_spectrum_closes[12] == 0 || first_spectrum_short[12] != 0) begin
+      $fatal(1, "remap at the first spectrum: %0d closes, %0d short", first_spectrum_closes[12],
+             first_spectrum_short[12]);
+    end
+    $display("remap: %0d short, %0d unmapped, %0d solved", outcome_total[OutcomeShort],
+             outcome_total[OutcomeUnmapped], outcome_total[OutcomeSolved]);
+
+    // a solver slower than the close spacing gives overruns
+    clear_stats();
+    commit_latency = 3 * 35 * 10;
+    acm_wait_done  = 1'b0;
+    resume();
+    wait_spectra(600);
+    settle();
+    if (outcome_total[OutcomeOverrun] == 0) $fatal(1, "busy solver: no overrun");
+    $display("busy solver: %0d overrun, %0d solved", outcome_total[OutcomeOverrun],
+             outcome_total[OutcomeSolved]);
+
+    // lost spectra and missing hand-overs keep the marks pending
+    clear_stats();
+    commit_latency = 60;
+    abort_pct = 15;
+    acm_busy_pct = 30;
+    short_gap_pct = 5;
+    resume();
+    wait_spectra(1400);
+    for (int i = 0; i < 6; i++) begin
+      wait_start_issued(3 + i);
+      csr.n_int = (i % 2 == 0) ? 15'd1056 : 15'd1120;
+      wait_spectra(int'($urandom_range(300, 40)));
+    end
+    wait_spectra(1200);
+    settle();
+    if (pending_kept == 0) $fatal(1, "missing hand-over: no mark was kept pending");
+    $display("missing hand-over: marks kept pending at %0d boundaries, %0d solved", pending_kept,
+             outcome_total[OutcomeSolved]);
+
+    // stale limit 3 with 8 mapped and 24 unmapped slots, and a restart on the way
+    clear_stats();
+    abort_pct = 0;
+    acm_busy_pct = 0;
+    short_gap_pct = 0;
+    gap_min = 5;
+    gap_max = 7;
+    acm_wait_done = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      table_request_valid[s] = 1'b1;
+      table_request_map[s] = s < 8;
+      table_request_channel[s] = s < 8 ? channel_t'(8 * s + 100) : tb_channel[s];
+    end
+    foreach (stale_total[s]) stale_total[s] = 0;
+    csr.clip_limit = 15'd0;
+    clip_pct = 100;
+    csr.stale_limit = 4'd3;
+    resume();
+    wait_spectra(4);
+    quiet_point();
+    csr.n_int = 15'd1024;
+    wait_spectra(1500);
+    quiet_point();
+    csr.enable = 1'b0;
+    wait_spectra(40);
+    quiet_point();
+    csr.enable = 1'b1;
+    wait_spectra(3 * 1024 + 300);
+    settle();
+    for (int s = 0; s < NumSlots; s++) begin
+      if (s < 8 && stale_total[s] == 0) $fatal(1, "stale: mapped slot %0d never went stale", s);
+      if (s >= 8 && stale_total[s] != 0) $fatal(1, "stale: unmapped slot %0d went stale", s);
+    end
+    sweep();
+    $display("stale: %0d clipped, %0d unmapped, %0d short", outcome_total[OutcomeClipped],
+             outcome_total[OutcomeUnmapped], outcome_total[OutcomeShort]);
+
+    // disabled: no marks; enabled again: restart
+    clear_stats();
+    resume();
+    quiet_point();
+    csr.enable = 1'b0;
+    wait_spectra(300);
+    quiet_point();
+    csr.enable = 1'b1;
+    wait_spectra(200);
+    settle();
+    sweep();
+
+    if (closes_sent != dones_seen) $fatal(1, "%0d closes, %0d releases", closes_sent, dones_seen);
+
+    // reset in mid-traffic, then a boundary in the first cycle after it
+    clear_stats();
+    commit_latency = 3 * 35 * 10;
+    resume();
+    wait_spectra(500);
+    wait_start_issued(4);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    model_init();
+    csr.enable = 1'b1;
+    run_boundaries = 1'b1;
+    rst_n = 1'b1;
+    wait_spectra(2 * 1024 + 64);
+    settle();
+    if (outcome_total[OutcomeSolved] < NumSlots) begin
+      $fatal(1, "after reset: %0d solved closes", outcome_total[OutcomeSolved]);
+    end
+    $display("reset in traffic: %0d closes solved after it", outcome_total[OutcomeSolved]);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+module qh_sched_checker
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 enable,
+    input logic  [NumSlots-1:0] mark_start,
+    input logic  [NumSlots-1:0] mark_close,
+    input logic                 mark_handover,
+    input logic  [NumSlots-1:0] carried_start,
+    input logic  [NumSlots-1:0] carried_close,
+    input logic                 close_valid,
+    input slot_t                close_slot,
+    input logic                 close_done,
+    input logic                 solve_start,
+    input slot_t                solve_slot,
+    input logic                 commit_done,
+    input logic                 outcome_valid,
+    input slot_t                outcome_slot,
+    input logic                 stale,
+    input logic  [         3:0] stale_limit,
+    input logic  [NumSlots-1:0] revert,
+    input logic                 busy,
+    input logic                 restart,
+    input logic  [NumSlots-1:0] window_open
+);
+
+  localparam int unsigned OwedWidth = 8;
+  localparam int unsigned DoneTimeout = 4096;
+
+  // closes still waiting for their release
+  logic [OwedWidth-1:0] owed;
+  logic [         15:0] owed_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed     <= '0;
+      owed_age <= '0;
+    end else begin
+      owed <= owed + OwedWidth'(close_valid) - OwedWidth'(close_done);
+      if (close_done || owed == '0) begin
+        owed_age <= '0;
+      end else begin
+        owed_age <= owed_age + 1'b1;
+      end
+    end
+  end
+
+  // every close gets one outcome in the next cycle
+  close_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_valid |=> outcome_valid && outcome_slot == $past(
+      close_slot
+  ));
+
+  // release only what was closed, and within a bound
+  done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) close_done |-> owed != '0);
+
+  done_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_age < 16'(DoneTimeout));
+
+  // one solve at a time
+  start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_start |-> !$past(busy));
+
+  busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> solve_start);
+
+  start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_start |=> !solve_start);
+
+  commit_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> busy);
+
+  solving_slot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !solve_start |-> $stable(
+      solve_slot
+  ));
+
+  // stale events
+  stale_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) stale |-> stale_limit != '0 || $past(
+      stale_limit != '0
+  ));
+
+  revert_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(revert));
+
+  revert_with_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) (revert != '0) == stale);
+
+  // marks
+  for (genvar s = 0; s < NumSlots; s++) begin : g_mark
+    start_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        mark_start[s]
+    ) |-> $past(
+        mark_handover && carried_start[s] || restart
+    ));
+
+    close_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        mark_close[s]
+    ) |-> $past(
+        mark_handover && carried_close[s]
+    ));
+
+    start_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(mark_start[s]) |-> $past(enable));
+
+    close_opened :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        mark_close[s]
+    ) |-> $past(
+        window_open[s]
+    ) && $past(
+        enable
+    ));
+  end
+
+endmodule
