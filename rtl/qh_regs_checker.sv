@@ -1,0 +1,149 @@
+module qh_regs_checker
+  import qh_pkg::*;
+  import qh_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     s_axil_awvalid,
+    input logic                     s_axil_awready,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_wready,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic [              1:0] s_axil_bresp,
+    input logic                     s_axil_arvalid,
+    input logic                     s_axil_arready,
+    input logic                     s_axil_rvalid,
+    input logic                     s_axil_rready,
+    input logic [AxilDataWidth-1:0] s_axil_rdata,
+    input logic [              1:0] s_axil_rresp,
+
+    input logic               wstore_req,
+    input logic               wstore_rvalid,
+    input logic               wstore_wait,
+    input logic [       31:0] wstore_addr,
+    input logic               qstore_req,
+    input logic               qstore_rvalid,
+    input logic               qstore_wait,
+    input logic [       31:0] qstore_addr,
+    input logic               tbl_wr,
+    input logic               tbl_commit,
+    input logic [NumIrqs-1:0] irq_status,
+    input logic [NumIrqs-1:0] irq_enable,
+    input logic               irq
+);
+
+  localparam int unsigned OpenWidth = 3;
+
+  // accepted addresses and data not yet answered
+  logic [OpenWidth-1:0] aw_open;
+  logic [OpenWidth-1:0] w_open;
+  logic [OpenWidth-1:0] ar_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open <= '0;
+      w_open  <= '0;
+      ar_open <= '0;
+    end else begin
+      aw_open <= aw_open + OpenWidth'(s_axil_awvalid && s_axil_awready) -
+          OpenWidth'(s_axil_bvalid && s_axil_bready);
+      w_open <= w_open + OpenWidth'(s_axil_wvalid && s_axil_wready) -
+          OpenWidth'(s_axil_bvalid && s_axil_bready);
+      ar_open <= ar_open + OpenWidth'(s_axil_arvalid && s_axil_arready) -
+          OpenWidth'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // quiet in reset, ready in the first cycle after it
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  reset_no_response :
+  assert property (@(posedge clk) !rst_n |->
+    !s_axil_bvalid && !s_axil_rvalid && !wstore_req && !qstore_req && !tbl_wr && !tbl_commit);
+
+  ready_after_reset :
+  assert property (@(posedge clk) rst_n && $past(
+      !rst_n
+  ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
+
+  // responses hold until taken
+  b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // a response answers an accepted request, one read and one write at a time
+  b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid |-> aw_open != '0 && w_open != '0);
+
+  write_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 2 && w_open <= 2);
+
+  r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open == 1);
+
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_open != '0 |-> !s_axil_arready);
+
+  // memory windows: one request, address held until its data
+  wstore_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wstore_req |=> !wstore_req);
+
+  wstore_single :
+  assert property (@(posedge clk) disable iff (!rst_n) wstore_req |-> !$past(wstore_wait));
+
+  wstore_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) wstore_rvalid |-> wstore_wait);
+
+  wstore_addr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wstore_wait && $past(
+      wstore_wait
+  ) |-> $stable(
+      wstore_addr
+  ));
+
+  qstore_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) qstore_req |=> !qstore_req);
+
+  qstore_single :
+  assert property (@(posedge clk) disable iff (!rst_n) qstore_req |-> !$past(qstore_wait));
+
+  qstore_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) qstore_rvalid |-> qstore_wait);
+
+  qstore_addr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) qstore_wait && $past(
+      qstore_wait
+  ) |-> $stable(
+      qstore_addr
+  ));
+
+  // table strobes are single pulses
+  tbl_wr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr |=> !tbl_wr);
+
+  tbl_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_commit |=> !tbl_commit);
+
+  // irq follows enabled status by one cycle
+  irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == |$past(
+      irq_status & irq_enable
+  ));
+
+endmodule

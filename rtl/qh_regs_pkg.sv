@@ -1,0 +1,117 @@
+package qh_regs_pkg;
+
+  // word index inside the 4 KB register page
+  localparam int unsigned RegWordWidth = 10;
+  typedef logic [RegWordWidth-1:0] reg_word_t;
+
+  // identification and schedule
+  localparam reg_word_t WordId = 10'h000;
+  localparam reg_word_t WordVersion = 10'h001;
+  localparam reg_word_t WordControl = 10'h002;
+  localparam reg_word_t WordStatus = 10'h003;
+  localparam reg_word_t WordNint = 10'h004;
+  localparam reg_word_t WordClipLimit = 10'h005;
+  localparam reg_word_t WordStaleLimit = 10'h006;
+
+  // interrupts
+  localparam reg_word_t WordIrqStatus = 10'h008;
+  localparam reg_word_t WordIrqEnable = 10'h009;
+  localparam reg_word_t WordStaleSlots = 10'h00a;
+
+  // solver parameters
+  localparam reg_word_t WordSolverColumns = 10'h010;
+  localparam reg_word_t WordSolverMaxIter = 10'h011;
+  localparam reg_word_t WordSolverTolerance = 10'h012;
+  localparam reg_word_t WordSolverCollapse = 10'h013;
+  localparam reg_word_t WordSolverAlpha = 10'h014;
+
+  // slot table
+  localparam reg_word_t WordTableWrite = 10'h020;
+  localparam reg_word_t WordTableCommit = 10'h021;
+  localparam reg_word_t WordTableStatus = 10'h022;
+  localparam reg_word_t WordTableReadSelect = 10'h023;
+  localparam reg_word_t WordTableRead = 10'h024;
+
+  // arrays of 32 words, selected by the upper five index bits
+  localparam logic [4:0] GroupClipCount = 5'h02;
+  localparam logic [4:0] GroupCounter = 5'h04;
+  localparam logic [4:0] GroupSlotStatus = 5'h06;
+  localparam logic [4:0] GroupSlotResult = 5'h07;
+
+  // descriptor ring and export
+  localparam reg_word_t WordRingBaseLo = 10'h100;
+  localparam reg_word_t WordRingBaseHi = 10'h101;
+  localparam reg_word_t WordRingSize = 10'h102;
+  localparam reg_word_t WordRingTail = 10'h103;
+  localparam reg_word_t WordRingHead = 10'h104;
+  localparam reg_word_t WordRingControl = 10'h105;
+  localparam reg_word_t WordRingStatus = 10'h106;
+  localparam reg_word_t WordExportBaseLo = 10'h108;
+  localparam reg_word_t WordExportBaseHi = 10'h109;
+  localparam reg_word_t WordExportEnable = 10'h10a;
+  localparam reg_word_t WordExportPeriod = 10'h10b;
+  localparam reg_word_t WordAwTimeout = 10'h10c;
+
+  // identification values
+  localparam logic [31:0] IdValue = 32'h5148_5246;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // reset values
+  localparam int unsigned NintReset = 1024;
+  localparam int unsigned NintMin = 1024;
+  localparam int unsigned NintMax = 16384;
+  localparam int unsigned ClipLimitReset = 32'h7fff;
+  localparam int unsigned ColumnsReset = 4;
+  localparam int unsigned MaxIterReset = 8;
+  localparam int unsigned AwTimeoutReset = 1024;
+
+  // interrupt bits
+  typedef enum int unsigned {
+    IrqRingError = 0,
+    IrqWriteError = 1,
+    IrqStale = 2,
+    IrqDrop = 3,
+    IrqFrameError = 4,
+    IrqSolveDone = 5
+  } irq_bit_e;
+  localparam int unsigned NumIrqs = 6;
+
+  // event counters, in address order
+  typedef enum logic [4:0] {
+    CntFrameEarlySos = 5'd0,
+    CntFrameMissingSos = 5'd1,
+    CntFrameChannel = 5'd2,
+    CntAcmOverrun = 5'd3,
+    CntSpectraDropped = 5'd4,
+    CntSpectraAborted = 5'd5,
+    CntSpectraSent = 5'd6,
+    CntCommitsApplied = 5'd7,
+    CntCommitsDiscarded = 5'd8,
+    CntOutcomeSolved = 5'd9,
+    CntOutcomeUnmapped = 5'd10,
+    CntOutcomeShort = 5'd11,
+    CntOutcomeClipped = 5'd12,
+    CntOutcomeOverrun = 5'd13,
+    CntSaturations = 5'd14,
+    CntExportDone = 5'd15,
+    CntExportSkipped = 5'd16,
+    CntExportTruncated = 5'd17,
+    CntWriteErrors = 5'd18,
+    CntRingErrors = 5'd19,
+    CntWeightGroups = 5'd20,
+    CntSolvesDone = 5'd21,
+    CntStaleEvents = 5'd22
+  } counter_e;
+  localparam int unsigned NumCounters = 23;
+
+  // last solve of a slot
+  typedef struct packed {
+    logic valid;
+    logic [7:0] iterations;
+    qh_pkg::rank_t rank;
+  } slot_result_t;
+
+  // saturation events can arrive several at a time
+  localparam int unsigned SatCountWidth = 4;
+
+endpackage

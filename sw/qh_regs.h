@@ -1,0 +1,268 @@
+#ifndef QH_REGS_H
+#define QH_REGS_H
+
+/* byte offsets on the AXI4-Lite port; every access is one aligned 32-bit word */
+
+/* identification and schedule */
+#define QH_ID                        0x00000u
+#define QH_VERSION                   0x00004u
+#define QH_CONTROL                   0x00008u
+#define QH_STATUS                    0x0000Cu
+#define QH_N_INT                     0x00010u
+#define QH_CLIP_LIMIT                0x00014u
+#define QH_STALE_LIMIT               0x00018u
+
+/* interrupts */
+#define QH_IRQ_STATUS                0x00020u
+#define QH_IRQ_ENABLE                0x00024u
+#define QH_STALE_SLOTS               0x00028u
+
+/* solver parameters */
+#define QH_SOLVER_COLUMNS            0x00040u
+#define QH_SOLVER_MAX_ITER           0x00044u
+#define QH_SOLVER_TOLERANCE          0x00048u
+#define QH_SOLVER_COLLAPSE           0x0004Cu
+#define QH_SOLVER_ALPHA              0x00050u
+
+/* channel-to-slot table */
+#define QH_TABLE_WRITE               0x00080u
+#define QH_TABLE_COMMIT              0x00084u
+#define QH_TABLE_STATUS              0x00088u
+#define QH_TABLE_READ_SELECT         0x0008Cu
+#define QH_TABLE_READ                0x00090u
+
+/* per-input clip counters, input 0 to 31 */
+#define QH_CLIP_COUNT_BASE           0x00100u
+#define QH_CLIP_COUNT_STRIDE         4u
+#define QH_CLIP_COUNT(input)         (QH_CLIP_COUNT_BASE + QH_CLIP_COUNT_STRIDE * (input))
+
+/* event counters */
+#define QH_CNT_FRAME_EARLY_SOS       0x00200u
+#define QH_CNT_FRAME_MISSING_SOS     0x00204u
+#define QH_CNT_FRAME_CHANNEL         0x00208u
+#define QH_CNT_ACM_OVERRUN           0x0020Cu
+#define QH_CNT_SPECTRA_DROPPED       0x00210u
+#define QH_CNT_SPECTRA_ABORTED       0x00214u
+#define QH_CNT_SPECTRA_SENT          0x00218u
+#define QH_CNT_COMMITS_APPLIED       0x0021Cu
+#define QH_CNT_COMMITS_DISCARDED     0x00220u
+#define QH_CNT_OUTCOME_SOLVED        0x00224u
+#define QH_CNT_OUTCOME_UNMAPPED      0x00228u
+#define QH_CNT_OUTCOME_SHORT         0x0022Cu
+#define QH_CNT_OUTCOME_CLIPPED       0x00230u
+#define QH_CNT_OUTCOME_OVERRUN       0x00234u
+#define QH_CNT_SATURATIONS           0x00238u
+#define QH_CNT_EXPORT_DONE           0x0023Cu
+#define QH_CNT_EXPORT_SKIPPED        0x00240u
+#define QH_CNT_EXPORT_TRUNCATED      0x00244u
+#define QH_CNT_WRITE_ERRORS          0x00248u
+#define QH_CNT_RING_ERRORS           0x0024Cu
+#define QH_CNT_WEIGHT_GROUPS         0x00250u
+#define QH_CNT_SOLVES_DONE           0x00254u
+#define QH_CNT_STALE_EVENTS          0x00258u
+#define QH_CNT_FIRST                 QH_CNT_FRAME_EARLY_SOS
+#define QH_CNT_LAST                  QH_CNT_STALE_EVENTS
+
+/* per-slot status and last solve result, slot 0 to 31 */
+#define QH_SLOT_STATUS_BASE          0x00300u
+#define QH_SLOT_STATUS_STRIDE        4u
+#define QH_SLOT_STATUS(slot)         (QH_SLOT_STATUS_BASE + QH_SLOT_STATUS_STRIDE * (slot))
+#define QH_SLOT_RESULT_BASE          0x00380u
+#define QH_SLOT_RESULT_STRIDE        4u
+#define QH_SLOT_RESULT(slot)         (QH_SLOT_RESULT_BASE + QH_SLOT_RESULT_STRIDE * (slot))
+
+/* descriptor ring and covariance export */
+#define QH_RING_BASE_LO              0x00400u
+#define QH_RING_BASE_HI              0x00404u
+#define QH_RING_SIZE                 0x00408u
+#define QH_RING_TAIL                 0x0040Cu
+#define QH_RING_HEAD                 0x00410u
+#define QH_RING_CONTROL              0x00414u
+#define QH_RING_STATUS               0x00418u
+#define QH_EXPORT_BASE_LO            0x00420u
+#define QH_EXPORT_BASE_HI            0x00424u
+#define QH_EXPORT_ENABLE             0x00428u
+#define QH_EXPORT_PERIOD             0x0042Cu
+#define QH_AW_TIMEOUT                0x00430u
+
+/* memory read windows */
+#define QH_QUIESCENT_BASE            0x40000u
+#define QH_QUIESCENT_SIZE            0x40000u
+#define QH_PROJECTED_BASE            0x80000u
+#define QH_PROJECTED_SIZE            0x10000u
+#define QH_SHIFT_TABLE_BASE          0x90000u
+#define QH_SHIFT_TABLE_SIZE          0x00400u
+#define QH_BANK_SHIFT_BASE           0x90400u
+#define QH_BANK_SHIFT_SIZE           0x00100u
+#define QH_WARM_Q_BASE               0xA0000u
+#define QH_WARM_Q_SIZE               0x04000u
+
+/* reset and identification values */
+#define QH_ID_VALUE                  0x51485246u
+#define QH_VERSION_VALUE             0x00010000u
+#define QH_N_INT_RESET               1024u
+#define QH_N_INT_MIN                 1024u
+#define QH_N_INT_MAX                 16384u
+#define QH_N_INT_STEP                32u
+#define QH_CLIP_LIMIT_RESET          0x7FFFu
+#define QH_SOLVER_COLUMNS_RESET      4u
+#define QH_SOLVER_MAX_ITER_RESET     8u
+#define QH_AW_TIMEOUT_RESET          1024u
+
+/* CONTROL */
+#define QH_CONTROL_ENABLE_SHIFT      0
+#define QH_CONTROL_ENABLE_MASK       0x00000001u
+
+/* STATUS */
+#define QH_STATUS_SOLVER_BUSY_SHIFT  0
+#define QH_STATUS_SOLVER_BUSY_MASK   0x00000001u
+#define QH_STATUS_TABLE_PENDING_SHIFT 1
+#define QH_STATUS_TABLE_PENDING_MASK 0x00000002u
+#define QH_STATUS_RING_BUSY_SHIFT    2
+#define QH_STATUS_RING_BUSY_MASK     0x00000004u
+
+/* N_INT, CLIP_LIMIT, STALE_LIMIT */
+#define QH_N_INT_VALUE_SHIFT         0
+#define QH_N_INT_VALUE_MASK          0x00007FFFu
+#define QH_CLIP_LIMIT_VALUE_SHIFT    0
+#define QH_CLIP_LIMIT_VALUE_MASK     0x00007FFFu
+#define QH_STALE_LIMIT_VALUE_SHIFT   0
+#define QH_STALE_LIMIT_VALUE_MASK    0x0000000Fu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define QH_IRQ_RING_ERROR_SHIFT      0
+#define QH_IRQ_RING_ERROR_MASK       0x00000001u
+#define QH_IRQ_WRITE_ERROR_SHIFT     1
+#define QH_IRQ_WRITE_ERROR_MASK      0x00000002u
+#define QH_IRQ_STALE_SHIFT           2
+#define QH_IRQ_STALE_MASK            0x00000004u
+#define QH_IRQ_DROP_SHIFT            3
+#define QH_IRQ_DROP_MASK             0x00000008u
+#define QH_IRQ_FRAME_ERROR_SHIFT     4
+#define QH_IRQ_FRAME_ERROR_MASK      0x00000010u
+#define QH_IRQ_SOLVE_DONE_SHIFT      5
+#define QH_IRQ_SOLVE_DONE_MASK       0x00000020u
+#define QH_IRQ_ALL_MASK              0x0000003Fu
+
+/* solver parameters */
+#define QH_SOLVER_COLUMNS_VALUE_SHIFT 0
+#define QH_SOLVER_COLUMNS_VALUE_MASK 0x00000007u
+#define QH_SOLVER_MAX_ITER_VALUE_SHIFT 0
+#define QH_SOLVER_MAX_ITER_VALUE_MASK 0x000000FFu
+#define QH_SOLVER_TOLERANCE_VALUE_SHIFT 0
+#define QH_SOLVER_TOLERANCE_VALUE_MASK 0x0000FFFFu
+#define QH_SOLVER_COLLAPSE_VALUE_SHIFT 0
+#define QH_SOLVER_COLLAPSE_VALUE_MASK 0x0000FFFFu
+#define QH_SOLVER_ALPHA_VALUE_SHIFT  0
+#define QH_SOLVER_ALPHA_VALUE_MASK   0x0000FFFFu
+
+/* TABLE_WRITE */
+#define QH_TABLE_WRITE_CHANNEL_SHIFT 0
+#define QH_TABLE_WRITE_CHANNEL_MASK  0x000000FFu
+#define QH_TABLE_WRITE_SLOT_SHIFT    8
+#define QH_TABLE_WRITE_SLOT_MASK     0x00001F00u
+#define QH_TABLE_WRITE_MAP_SHIFT     16
+#define QH_TABLE_WRITE_MAP_MASK      0x00010000u
+
+/* TABLE_COMMIT */
+#define QH_TABLE_COMMIT_GO_SHIFT     0
+#define QH_TABLE_COMMIT_GO_MASK      0x00000001u
+
+/* TABLE_STATUS */
+#define QH_TABLE_STATUS_PENDING_SHIFT 0
+#define QH_TABLE_STATUS_PENDING_MASK 0x00000001u
+#define QH_TABLE_STATUS_REJECT_SHIFT 1
+#define QH_TABLE_STATUS_REJECT_MASK  0x00000002u
+
+/* TABLE_READ_SELECT */
+#define QH_TABLE_READ_SELECT_CHANNEL_SHIFT 0
+#define QH_TABLE_READ_SELECT_CHANNEL_MASK 0x000000FFu
+#define QH_TABLE_READ_SELECT_SHADOW_SHIFT 16
+#define QH_TABLE_READ_SELECT_SHADOW_MASK 0x00010000u
+
+/* TABLE_READ */
+#define QH_TABLE_READ_SLOT_SHIFT     0
+#define QH_TABLE_READ_SLOT_MASK      0x0000001Fu
+#define QH_TABLE_READ_MAP_SHIFT      8
+#define QH_TABLE_READ_MAP_MASK       0x00000100u
+
+/* SLOT_STATUS */
+#define QH_SLOT_STATUS_MAPPED_SHIFT  0
+#define QH_SLOT_STATUS_MAPPED_MASK   0x00000001u
+#define QH_SLOT_STATUS_USE_PROJECTED_SHIFT 1
+#define QH_SLOT_STATUS_USE_PROJECTED_MASK 0x00000002u
+#define QH_SLOT_STATUS_WINDOW_OPEN_SHIFT 2
+#define QH_SLOT_STATUS_WINDOW_OPEN_MASK 0x00000004u
+#define QH_SLOT_STATUS_START_PENDING_SHIFT 3
+#define QH_SLOT_STATUS_START_PENDING_MASK 0x00000008u
+#define QH_SLOT_STATUS_CLOSE_PENDING_SHIFT 4
+#define QH_SLOT_STATUS_CLOSE_PENDING_MASK 0x00000010u
+#define QH_SLOT_STATUS_SOLVING_SHIFT 5
+#define QH_SLOT_STATUS_SOLVING_MASK  0x00000020u
+#define QH_SLOT_STATUS_SHORT_SHIFT   6
+#define QH_SLOT_STATUS_SHORT_MASK    0x00000040u
+#define QH_SLOT_STATUS_FAIL_COUNT_SHIFT 8
+#define QH_SLOT_STATUS_FAIL_COUNT_MASK 0x00000F00u
+#define QH_SLOT_STATUS_LAST_OUTCOME_SHIFT 12
+#define QH_SLOT_STATUS_LAST_OUTCOME_MASK 0x00007000u
+#define QH_SLOT_STATUS_OUTCOME_SEEN_SHIFT 15
+#define QH_SLOT_STATUS_OUTCOME_SEEN_MASK 0x00008000u
+#define QH_SLOT_STATUS_GEN_SHIFT     16
+#define QH_SLOT_STATUS_GEN_MASK      0x00FF0000u
+#define QH_SLOT_STATUS_CHANNEL_SHIFT 24
+#define QH_SLOT_STATUS_CHANNEL_MASK  0xFF000000u
+
+/* SLOT_STATUS.LAST_OUTCOME values */
+#define QH_OUTCOME_SOLVED            0u
+#define QH_OUTCOME_UNMAPPED          1u
+#define QH_OUTCOME_SHORT             2u
+#define QH_OUTCOME_CLIPPED           3u
+#define QH_OUTCOME_OVERRUN           4u
+
+/* SLOT_RESULT */
+#define QH_SLOT_RESULT_RANK_SHIFT    0
+#define QH_SLOT_RESULT_RANK_MASK     0x00000007u
+#define QH_SLOT_RESULT_ITERATIONS_SHIFT 8
+#define QH_SLOT_RESULT_ITERATIONS_MASK 0x0000FF00u
+#define QH_SLOT_RESULT_VALID_SHIFT   31
+#define QH_SLOT_RESULT_VALID_MASK    0x80000000u
+
+/* RING_BASE_LO, RING_BASE_HI: RING_BASE bits 39:0, 16-byte aligned */
+#define QH_RING_BASE_LO_ADDR_SHIFT   4
+#define QH_RING_BASE_LO_ADDR_MASK    0xFFFFFFF0u
+#define QH_RING_BASE_HI_ADDR_SHIFT   0
+#define QH_RING_BASE_HI_ADDR_MASK    0x000000FFu
+
+/* RING_SIZE, RING_TAIL, RING_HEAD */
+#define QH_RING_SIZE_VALUE_SHIFT     0
+#define QH_RING_SIZE_VALUE_MASK      0x0000FFFFu
+#define QH_RING_TAIL_VALUE_SHIFT     0
+#define QH_RING_TAIL_VALUE_MASK      0x0000FFFFu
+#define QH_RING_HEAD_VALUE_SHIFT     0
+#define QH_RING_HEAD_VALUE_MASK      0x0000FFFFu
+
+/* RING_CONTROL */
+#define QH_RING_CONTROL_ENABLE_SHIFT 0
+#define QH_RING_CONTROL_ENABLE_MASK  0x00000001u
+
+/* RING_STATUS */
+#define QH_RING_STATUS_BUSY_SHIFT    0
+#define QH_RING_STATUS_BUSY_MASK     0x00000001u
+#define QH_RING_STATUS_ERROR_SHIFT   1
+#define QH_RING_STATUS_ERROR_MASK    0x00000002u
+
+/* EXPORT_BASE_LO, EXPORT_BASE_HI: EXPORT_BASE bits 39:0, 8-byte aligned */
+#define QH_EXPORT_BASE_LO_ADDR_SHIFT 3
+#define QH_EXPORT_BASE_LO_ADDR_MASK  0xFFFFFFF8u
+#define QH_EXPORT_BASE_HI_ADDR_SHIFT 0
+#define QH_EXPORT_BASE_HI_ADDR_MASK  0x000000FFu
+
+/* EXPORT_ENABLE, EXPORT_PERIOD, AW_TIMEOUT */
+#define QH_EXPORT_ENABLE_SLOTS_SHIFT 0
+#define QH_EXPORT_ENABLE_SLOTS_MASK  0xFFFFFFFFu
+#define QH_EXPORT_PERIOD_VALUE_SHIFT 0
+#define QH_EXPORT_PERIOD_VALUE_MASK  0x000000FFu
+#define QH_AW_TIMEOUT_VALUE_SHIFT    0
+#define QH_AW_TIMEOUT_VALUE_MASK     0x0000FFFFu
+
+#endif
