@@ -1,0 +1,130 @@
+module qh_bf_array
+  import qh_pkg::*;
+  import qh_bf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // beat as presented by ingest
+    input logic       in_valid,
+    input beat_tag_t  in_tag,
+    input beat_data_t in_data,
+
+    // weight read return, WeightReadLatency cycles after the beat
+    input logic        row_valid,
+    input weight_row_t row,
+    input shift_word_t shift,
+    input logic        loaded,
+
+    // eight beam sums of the beat, ArrayLatency cycles after it
+    output logic                       sum_valid,
+    output beat_tag_t                  sum_tag,
+    output beat_sum_t   [NumBeams-1:0] sum,
+    output shift_word_t                sum_shift
+);
+
+  beat_data_t data_at_row;
+  weight_row_t row_q;
+  shift_word_t shift_q;
+
+  logic [InputsPerBeat-1:0][SampleWidth-1:0] sample_re;
+  logic [InputsPerBeat-1:0][SampleTermWidth-1:0] sample_diff;
+  logic [InputsPerBeat-1:0][SampleTermWidth-1:0] sample_sum;
+  logic [WeightsPerRow-1:0][WeightWidth-1:0] weight_re;
+  logic [WeightsPerRow-1:0][WeightWidth-1:0] weight_im;
+  logic [WeightsPerRow-1:0][WeightDiffWidth-1:0] weight_diff;
+  lane_sum_t [WeightsPerRow-1:0] lane;
+
+  // samples wait for their row
+  qh_bf_delay #(
+      .Width($bits(beat_data_t)),
+      .Depth(RowStage)
+  ) u_data_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (in_data),
+      .out  (data_at_row)
+  );
+
+  // row register, zeroed when the channel is not loaded to keep stale ram
+  // contents out of the multipliers
+  always_ff @(posedge clk) begin
+    if (row_valid) begin
+      row_q   <= loaded ? row : '0;
+      shift_q <= loaded ? shift : '0;
+    end
+  end
+
+  // operand pre-adds
+  for (genvar j = 0; j < InputsPerBeat; j++) begin : g_sample
+    always_ff @(posedge clk) begin
+      sample_re[j]   <= data_at_row[j].re;
+      sample_diff[j] <= SampleTermWidth'(data_at_row[j].im) - SampleTermWidth'(data_at_row[j].re);
+      sample_sum[j]  <= SampleTermWidth'(data_at_row[j].re) + SampleTermWidth'(data_at_row[j].im);
+    end
+  end
+
+  for (genvar n = 0; n < WeightsPerRow; n++) begin : g_weight
+    always_ff @(posedge clk) begin
+      weight_re[n]   <= row_q[n].re;
+      weight_im[n]   <= row_q[n].im;
+      weight_diff[n] <= WeightDiffWidth'(row_q[n].re) - WeightDiffWidth'(row_q[n].im);
+    end
+  end
+
+  // complex products, lane 8b + j is beam b and input j of the beat
+  for (genvar n = 0; n < WeightsPerRow; n++) begin : g_lane
+    qh_bf_cmac u_cmac (
+        .clk        (clk),
+        .weight_re  (weight_re[n]),
+        .weight_im  (weight_im[n]),
+        .weight_diff(weight_diff[n]),
+        .sample_re  (sample_re[n%InputsPerBeat]),
+        .sample_diff(sample_diff[n%InputsPerBeat]),
+        .sample_sum (sample_sum[n%InputsPerBeat]),
+        .product    (lane[n])
+    );
+  end
+
+  // sum over the eight inputs per beam
+  for (genvar b = 0; b < NumBeams; b++) begin : g_beam
+    qh_bf_tree u_tree (
+        .clk (clk),
+        .lane(lane[b*InputsPerBeat+:InputsPerBeat]),
+        .sum (sum[b])
+    );
+  end
+
+  // beat tags and shift words alongside
+  qh_bf_delay #(
+      .Width(1),
+      .Depth(ArrayLatency),
+      .Resettable(1'b1)
+  ) u_valid_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (in_valid),
+      .out  (sum_valid)
+  );
+
+  qh_bf_delay #(
+      .Width($bits(beat_tag_t)),
+      .Depth(ArrayLatency)
+  ) u_tag_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (in_tag),
+      .out  (sum_tag)
+  );
+
+  qh_bf_delay #(
+      .Width($bits(shift_word_t)),
+      .Depth(ArrayLatency - RowStage)
+  ) u_shift_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (shift_q),
+      .out  (sum_shift)
+  );
+
+endmodule

@@ -1,0 +1,176 @@
+module qh_bf_out
+  import qh_pkg::*;
+  import qh_bf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // scaled beats, and an abort placed after every beat that precedes it
+    input logic      in_valid,
+    input out_beat_t in_beat,
+    input logic      abort,
+
+    // beam output
+    output logic                        m_axis_tvalid,
+    input  logic                        m_axis_tready,
+    output logic [AxisOutDataWidth-1:0] m_axis_tdata,
+    output logic                        m_axis_tlast,
+    output logic [AxisOutUserWidth-1:0] m_axis_tuser,
+
+    // events
+    qh_bf_csr_if.bf csr
+);
+
+  spec_e spec_state;
+  spec_e spec_current;
+  logic drop_pending;
+
+  logic hold_valid;
+  out_beat_t hold;
+  logic hold_drop;
+
+  logic abort_admitted;
+  logic start;
+  logic admit;
+  logic refuse;
+  logic take;
+
+  logic fifo_push;
+  logic mark_in;
+  logic fifo_pop;
+  logic [AxisOutDataWidth-1:0] data_out;
+  logic mark_out;
+  logic fifo_empty;
+  logic [FifoCountWidth-1:0] fifo_count;
+  logic [OutIndexWidth-1:0] read_index;
+  logic read_first;
+  logic read_end;
+
+  // the checker compares the marker fifo with the data fifo, the logic here
+  // looks at the data fifo alone
+  // verilator lint_off UNUSEDSIGNAL
+  logic data_full;
+  logic mark_full;
+  logic mark_empty;
+  logic [FifoCountWidth-1:0] mark_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // an abort ends the spectrum before this cycle's beat is looked at
+  assign abort_admitted = abort && spec_state == SpecAdmitted;
+  assign spec_current = abort ? SpecIdle : spec_state;
+
+  // the held beat leaves when the next one is known, when it ends its
+  // spectrum, or as the terminator of an aborted spectrum
+  assign fifo_push = hold_valid && (in_valid || hold.last || abort_admitted);
+
+  // the marker is the drop flag on a spectrum's first beat and the abort on
+  // any other beat. Tlast of a complete spectrum is rebuilt from the beat
+  // count, and an aborted spectrum has at least four beats, so its
+  // terminator is never a first beat.
+  assign mark_in = hold.first ? hold_drop : abort_admitted;
+
+  // whole-spectrum admission, the held beat counted as used
+  assign start = in_valid && in_beat.first;
+  assign admit = FifoCountWidth'(fifo_count + FifoCountWidth'(hold_valid)) <=
+      FifoCountWidth'(AdmitLimit);
+  assign refuse = start && !admit;
+  assign take = in_valid && (in_beat.first ? admit : spec_current == SpecAdmitted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spec_state   <= SpecIdle;
+      drop_pending <= 1'b0;
+      hold_valid   <= 1'b0;
+    end else begin
+      spec_state <= spec_current;
+      if (start) begin
+        spec_state <= admit ? SpecAdmitted : SpecRefused;
+      end
+      if (in_valid && in_beat.last) begin
+        spec_state <= SpecIdle;
+      end
+
+      if (refuse) begin
+        drop_pending <= 1'b1;
+      end else if (start) begin
+        drop_pending <= 1'b0;
+      end
+
+      if (take) begin
+        hold_valid <= 1'b1;
+      end else if (fifo_push) begin
+        hold_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      hold <= in_beat;
+      hold_drop <= drop_pending;
+    end
+  end
+
+  // events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.drop <= 1'b0;
+      csr.sent <= 1'b0;
+      csr.aborted <= 1'b0;
+    end else begin
+      csr.drop <= refuse;
+      csr.sent <= fifo_push && hold.last;
+      csr.aborted <= abort;
+    end
+  end
+
+  // beam data in ram macros, the marker bit in flops below the storage line
+  qh_fifo #(
+      .Width(AxisOutDataWidth),
+      .Depth(OutFifoDepth)
+  ) u_data_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (fifo_push),
+      .wdata(hold.data),
+      .full (data_full),
+      .pop  (fifo_pop),
+      .rdata(data_out),
+      .empty(fifo_empty),
+      .count(fifo_count)
+  );
+
+  qh_fifo #(
+      .Width(1),
+      .Depth(OutFifoDepth)
+  ) u_mark_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (fifo_push),
+      .wdata(mark_in),
+      .full (mark_full),
+      .pop  (fifo_pop),
+      .rdata(mark_out),
+      .empty(mark_empty),
+      .count(mark_count)
+  );
+
+  // stream side
+  assign m_axis_tvalid = rst_n && !fifo_empty;
+  assign fifo_pop = m_axis_tvalid && m_axis_tready;
+  assign read_first = read_index == '0;
+  assign read_end = read_index == OutIndexWidth'(OutBeatsPerSpectrum - 1);
+  assign m_axis_tdata = data_out;
+  assign m_axis_tlast = m_axis_tvalid && (read_end || (mark_out && !read_first));
+  assign m_axis_tuser[UserDrop] = m_axis_tvalid && mark_out && read_first;
+  assign m_axis_tuser[UserError] = m_axis_tvalid && mark_out && !read_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_index <= '0;
+    end else if (fifo_pop) begin
+      read_index <= m_axis_tlast ? '0 : read_index + 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,65 @@
+package qh_bf_pkg;
+  import qh_pkg::*;
+
+  // datapath widths
+  localparam int unsigned SampleTermWidth = SampleWidth + 1;
+  localparam int unsigned WeightDiffWidth = WeightWidth + 1;
+  localparam int unsigned ProductWidth = SampleWidth + WeightWidth + 1;
+  localparam int unsigned LaneWidth = ProductWidth + 1;
+  localparam int unsigned TreeLevels = $clog2(InputsPerBeat);
+  localparam int unsigned BeatSumWidth = LaneWidth + TreeLevels;
+  localparam int unsigned PairsPerChannel = NumBeams / 2;
+
+  // pipeline stages, counted from the beat on the beat interface
+  localparam int unsigned RowStage = WeightReadLatency + 1;
+  localparam int unsigned OperandStage = RowStage + 1;
+  localparam int unsigned LaneLatency = 2;
+  localparam int unsigned ArrayLatency = OperandStage + LaneLatency + TreeLevels;
+  localparam int unsigned PairLatency = ArrayLatency + 2;
+  localparam int unsigned AbortDelay = PairLatency + BeatsPerChannel - 1;
+
+  // fifo admission and read-side framing
+  localparam int unsigned FifoCountWidth = $clog2(OutFifoDepth + 1);
+  localparam int unsigned AdmitLimit = OutFifoDepth - OutBeatsPerSpectrum;
+  localparam int unsigned OutIndexWidth = $clog2(OutBeatsPerSpectrum);
+
+  // output tuser bits
+  localparam int unsigned UserDrop = 0;
+  localparam int unsigned UserError = 1;
+
+  typedef struct packed {
+    logic signed [LaneWidth-1:0] im;
+    logic signed [LaneWidth-1:0] re;
+  } lane_sum_t;
+
+  typedef struct packed {
+    logic signed [BeatSumWidth-1:0] im;
+    logic signed [BeatSumWidth-1:0] re;
+  } beat_sum_t;
+
+  typedef struct packed {
+    logic signed [BeamAccWidth-1:0] im;
+    logic signed [BeamAccWidth-1:0] re;
+  } beam_acc_t;
+
+  // what a beat carries down the array
+  typedef struct packed {
+    beat_t beat;
+    logic  first;
+    logic  last;
+  } beat_tag_t;
+
+  // one output beat before the hold, first and last of its spectrum
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [AxisOutDataWidth-1:0] data;
+  } out_beat_t;
+
+  typedef enum logic [1:0] {
+    SpecIdle,
+    SpecAdmitted,
+    SpecRefused
+  } spec_e;
+
+endpackage
