@@ -1,0 +1,2 @@
+-f rtl/qh_ingest.f
+dv/unit/ingest/tb_qh_ingest.sv

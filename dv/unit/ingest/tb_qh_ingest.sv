@@ -1,0 +1,1050 @@
+module tb_qh_ingest;
+  import qh_pkg::*;
+
+  localparam int unsigned Seed = 32'h1ce5_0a17;
+  localparam int unsigned WatchdogCycles = 600_000;
+  localparam int unsigned NumRandomSpectra = 70;
+  localparam logic [CountWidth-1:0] CountMax = '1;
+
+  // stimulus of one cycle
+  typedef struct {
+    bit         reset;
+    bit         valid;
+    bit         sos;
+    channel_t   channel;
+    beat_data_t data;
+    bit         wr;
+    channel_t   wr_channel;
+    bit         wr_map;
+    slot_t      wr_slot;
+    bit         commit;
+  } item_t;
+
+  // inputs as sampled at a clock edge
+  typedef struct {
+    bit                rst_n;
+    bit                valid;
+    bit                sos;
+    channel_t          channel;
+    beat_data_t        data;
+    bit                wr;
+    channel_t          wr_channel;
+    bit                wr_map;
+    slot_t             wr_slot;
+    bit                commit;
+    channel_t          rd_channel;
+    bit                rd_shadow;
+    int                clip_rd_index;
+    bit                clip_clear;
+    int                clip_clear_index;
+    bit [NumSlots-1:0] mark_start;
+    bit [NumSlots-1:0] mark_close;
+    bit                busy;
+    bit                rd_en;
+    int                rd_slot;
+    int                rd_beat;
+  } inputs_t;
+
+  typedef struct {
+    bit map;
+    int slot;
+  } entry_t;
+
+  typedef enum int {
+    Hunt,
+    InSpectrum,
+    Complete
+  } frame_state_e;
+
+  typedef enum int {
+    Free,
+    Filling,
+    Full
+  } cap_state_e;
+
+  typedef enum int {
+    KindClean,
+    KindEarly,
+    KindMissing,
+    KindSkip,
+    KindSosNonzero,
+    KindExtraBeat,
+    KindShortChannel
+  } kind_e;
+
+  logic clk;
+  logic rst_n;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [AxisInDataWidth-1:0] s_axis_tdata;
+  logic [AxisInUserWidth-1:0] s_axis_tuser;
+
+  qh_beat_if beat ();
+  qh_slotmap_if slotmap ();
+  qh_mark_if mark ();
+  qh_snap_if snap ();
+  qh_ingest_csr_if csr ();
+
+  qh_ingest dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .beat         (beat),
+      .slotmap      (slotmap),
+      .mark         (mark),
+      .snap         (snap),
+      .csr          (csr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // stimulus state
+  int unsigned seed;
+  item_t stim_q[$];
+  bit started;
+  bit in_flight;
+  bit write_rejected;
+  event edge_done;
+  inputs_t cur;
+  int cycle_count;
+  int gap_mode;
+  bit random_csr;
+  int acm_hold_min;
+  int acm_hold_max;
+
+  // model: framing
+  frame_state_e m_frame;
+  int m_pos;
+
+  // model: slot table, searched rather than indexed by slot
+  entry_t m_active[NumChannels];
+  entry_t m_shadow[NumChannels];
+  bit m_pending;
+  int m_gen[NumSlots];
+  bit m_slot_mapped[NumSlots];
+  int m_slot_channel[NumSlots];
+
+  // model: clip counters
+  bit [CountWidth-1:0] m_clip[NumInputs];
+
+  // model: capture
+  cap_state_e m_cap;
+  int m_cap_half;
+  int m_acm_half;
+  beat_data_t m_mem[2][NumSlots][BeatsPerChannel];
+  snap_tag_t m_tags[2][NumSlots];
+  int m_init_marks;
+  int m_init_half;
+  bit [NumSlots-1:0] m_mask_start;
+  bit [NumSlots-1:0] m_mask_close;
+  bit rd_pipe_valid[2];
+  beat_data_t rd_pipe_data[2];
+
+  // expected outputs after the current edge
+  bit e_valid;
+  beat_data_t e_data;
+  int e_channel;
+  int e_beat;
+  bit e_sos;
+  bit e_hit;
+  int e_slot;
+  bit [InputsPerBeat-1:0] e_clip;
+  bit e_abort;
+  bit e_boundary;
+  bit e_err;
+  frame_err_e e_kind;
+  bit [NumSlots-1:0] e_remap;
+  bit e_reject;
+  bit e_rd_map;
+  int e_rd_slot;
+  bit [CountWidth-1:0] e_clip_count;
+  bit e_handover;
+  int e_half;
+  snap_tag_t e_tags[NumSlots];
+  bit e_overrun;
+
+  // emulated acm
+  bit acm_holding;
+  int acm_raise;
+  int acm_hold;
+  int acm_reads[$];
+  bit acm_busy;
+
+  // emulated sched marks
+  bit [NumSlots-1:0] sched_start;
+  bit [NumSlots-1:0] sched_close;
+  bit [NumSlots-1:0] sched_clear_start;
+  bit [NumSlots-1:0] sched_clear_close;
+  int sched_delay;
+
+  // scenario coverage
+  int n_boundaries;
+  int n_handovers;
+  int n_overruns;
+  int n_err[4];
+  int n_aborts;
+  int n_rejects;
+  int n_remaps;
+  int n_clear_hits;
+  int n_reads;
+  int n_early_channel_edge;
+  int n_valid_tags;
+  int n_channel_err_idle;
+  int n_clipped_beats;
+
+  // random helpers, kept in a class so that the simulator calls rather than inlines them
+  class random_source;
+    static int clip_permille = 4;
+
+    static function int urange(int lo, int hi);
+      return lo + int'($urandom % (hi - lo + 1));
+    endfunction
+
+    static function beat_data_t data();
+      logic [AxisInDataWidth-1:0] d;
+      int r;
+      for (int k = 0; k < 2 * InputsPerBeat; k++) begin
+        r = urange(0, 999);
+        d[k*SampleWidth+:SampleWidth] = r < clip_permille / 2 ? 8'h7f : r < clip_permille ? 8'h80 :
+            8'(urange(-127, 126));
+      end
+      return d;
+    endfunction
+  endclass
+
+  function automatic int urange(int lo, int hi);
+    return random_source::urange(lo, hi);
+  endfunction
+
+  function automatic beat_data_t random_data();
+    return random_source::data();
+  endfunction
+
+  function automatic bit part_clipped(logic [SampleWidth-1:0] v);
+    return (v == 8'h7f) || (v == 8'h80);
+  endfunction
+
+  function automatic item_t idle_item();
+    item_t it;
+    it = '{default: 0};
+    it.data = random_data();
+    it.channel = channel_t'($urandom);
+    it.sos = 1'($urandom);
+    return it;
+  endfunction
+
+  // stimulus building
+  function automatic void push_idle(int count);
+    for (int k = 0; k < count; k++) stim_q.push_back(idle_item());
+  endfunction
+
+  function automatic void push_gap();
+    case (gap_mode)
+      0: ;
+      1: if (urange(0, 2) == 0) push_idle(urange(1, 3));
+      default: if (urange(0, 2) == 0) push_idle(1);
+    endcase
+  endfunction
+
+  function automatic void push_beat(bit sos, int channel, bit with_gap);
+    item_t it;
+    if (with_gap) push_gap();
+    it = '{default: 0};
+    it.valid = 1'b1;
+    it.sos = sos;
+    it.channel = channel_t'(channel);
+    it.data = random_data();
+    stim_q.push_back(it);
+  endfunction
+
+  // one spectrum, possibly malformed at position at
+  function automatic void push_spectrum(kind_e kind, int at);
+    int channel;
+    int stop;
+    stop = BeatsPerSpectrum;
+    if (kind == KindEarly) stop = at;
+    if (kind inside {KindSkip, KindSosNonzero, KindExtraBeat, KindShortChannel}) begin
+      stop = at + urange(1, 40);
+    end
+    for (int pos = 0; pos < stop && pos < BeatsPerSpectrum; pos++) begin
+      channel = pos / BeatsPerChannel;
+      case (kind)
+        KindMissing: push_beat(1'b0, channel, pos != 0);
+        KindSkip: push_beat(pos == 0, pos >= at ? (channel + 1) % NumChannels : channel, pos != 0);
+        KindSosNonzero:
+        push_beat(pos == 0 || pos == at, pos == 0 && at == 0 ? urange(1, 255) : channel, pos != 0);
+        KindExtraBeat: begin
+          if (pos == at) push_beat(1'b0, channel - 1, 1'b1);
+          push_beat(pos == 0, channel, pos != 0);
+        end
+        KindShortChannel: push_beat(pos == 0, pos >= at ? channel + 1 : channel, pos != 0);
+        default: push_beat(pos == 0, channel, pos != 0);
+      endcase
+    end
+  endfunction
+
+  function automatic void push_garbage(int count);
+    item_t it;
+    for (int k = 0; k < count; k++) begin
+      it = idle_item();
+      it.valid = 1'($urandom);
+      if (it.sos && it.channel == 0) it.channel = 1;
+      stim_q.push_back(it);
+    end
+  endfunction
+
+  // inputs for the next edge
+  function automatic void drive_next();
+    item_t it;
+    in_flight = stim_q.size() != 0;
+    it = in_flight ? stim_q.pop_front() : idle_item();
+
+    rst_n = !it.reset;
+    s_axis_tvalid = it.valid;
+    s_axis_tdata = it.data;
+    s_axis_tuser = {it.sos, it.channel};
+
+    csr.tbl_wr = it.wr;
+    csr.tbl_wr_channel = it.wr_channel;
+    csr.tbl_wr_map = it.wr_map;
+    csr.tbl_wr_slot = it.wr_slot;
+    csr.tbl_commit = it.commit;
+    if (random_csr && !it.wr && !it.commit) begin
+      csr.tbl_wr = urange(0, 299) == 0;
+      csr.tbl_wr_channel = channel_t'(urange(0, 63));
+      csr.tbl_wr_map = urange(0, 5) != 0;
+      csr.tbl_wr_slot = slot_t'($urandom);
+      csr.tbl_commit = urange(0, 1499) == 0;
+    end
+    csr.tbl_rd_channel = channel_t'($urandom);
+    csr.tbl_rd_shadow = 1'($urandom);
+    csr.clip_rd_index = SlotWidth'($urandom);
+    csr.clip_clear = 1'b0;
+    csr.clip_clear_index = SlotWidth'($urandom);
+
+    // clear an input whose event is presented in this very cycle
+    if (!it.reset && e_valid && e_clip != 0 && urange(0, 2) == 0) begin
+      for (int j = 0; j < InputsPerBeat; j++) begin
+        if (e_clip[j]) begin
+          csr.clip_clear = 1'b1;
+          csr.clip_clear_index = SlotWidth'(e_beat * InputsPerBeat + j);
+          n_clear_hits++;
+          break;
+        end
+      end
+    end else if (urange(0, 499) == 0) begin
+      csr.clip_clear = 1'b1;
+    end
+
+    cur.rst_n = rst_n;
+    cur.valid = s_axis_tvalid;
+    cur.sos = s_axis_tuser[ChannelWidth];
+    cur.channel = s_axis_tuser[ChannelWidth-1:0];
+    cur.data = s_axis_tdata;
+    cur.wr = csr.tbl_wr;
+    cur.wr_channel = csr.tbl_wr_channel;
+    cur.wr_map = csr.tbl_wr_map;
+    cur.wr_slot = csr.tbl_wr_slot;
+    cur.commit = csr.tbl_commit;
+    cur.rd_channel = csr.tbl_rd_channel;
+    cur.rd_shadow = csr.tbl_rd_shadow;
+    cur.clip_rd_index = int'(csr.clip_rd_index);
+    cur.clip_clear = csr.clip_clear;
+    cur.clip_clear_index = int'(csr.clip_clear_index);
+    cur.mark_start = mark.start;
+    cur.mark_close = mark.close;
+    cur.busy = snap.busy;
+    cur.rd_en = snap.rd_en;
+    cur.rd_slot = int'(snap.rd_slot);
+    cur.rd_beat = int'(snap.rd_beat);
+  endfunction
+
+  // one clock edge at a time: drive, model, check, answer as acm and sched
+  initial begin
+    wait (started);
+    forever begin
+      drive_next();
+      @(posedge clk);
+      @(negedge clk);
+      cycle_count++;
+      if (cycle_count > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle_count);
+      model_step();
+      check();
+      acm_step();
+      sched_step();
+      if (cur.wr) write_rejected = e_reject;
+      in_flight = 0;
+      ->edge_done;
+    end
+  end
+
+  task automatic drain();
+    while (stim_q.size() != 0 || in_flight) @(edge_done);
+  endtask
+
+  // model
+  function automatic void model_reset();
+    m_frame = Hunt;
+    m_pos   = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      m_active[c] = '{0, 0};
+      m_shadow[c] = '{0, 0};
+    end
+    m_pending = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      m_gen[s] = 0;
+      m_slot_mapped[s] = 0;
+      m_slot_channel[s] = 0;
+    end
+    for (int i = 0; i < NumInputs; i++) m_clip[i] = '0;
+    m_cap = Free;
+    m_cap_half = 0;
+    m_acm_half = 0;
+    m_init_marks = 0;
+    for (int h = 0; h < 2; h++) begin
+      for (int s = 0; s < NumSlots; s++) m_tags[h][s] = '0;
+    end
+    for (int k = 0; k < 2; k++) rd_pipe_valid[k] = 0;
+    e_valid = 0;
+    e_clip  = '0;
+  endfunction
+
+  function automatic void rebuild_slot_view();
+    for (int s = 0; s < NumSlots; s++) begin
+      m_slot_mapped[s]  = 0;
+      m_slot_channel[s] = 0;
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      if (m_active[c].map) begin
+        if (m_slot_mapped[m_active[c].slot])
+          $fatal(1, "model: two channels on slot %0d", m_active[c].slot);
+        m_slot_mapped[m_active[c].slot]  = 1;
+        m_slot_channel[m_active[c].slot] = c;
+      end
+    end
+  endfunction
+
+  function automatic void model_step();
+    bit boundary;
+    bit good;
+    bit early;
+    bit missing;
+    bit chan_err;
+    bit last;
+    bit applied;
+    bit captured;
+    bit begun;
+    bit [InputsPerBeat-1:0] clip;
+    bit old_mapped[NumSlots];
+    int old_channel[NumSlots];
+    bit conflict;
+    bit prev_valid;
+    int prev_beat;
+    bit [InputsPerBeat-1:0] prev_clip;
+    cap_state_e cap_before;
+
+    prev_valid = e_valid;
+    prev_beat = e_beat;
+    prev_clip = e_clip;
+
+    e_valid = 0;
+    e_abort = 0;
+    e_boundary = 0;
+    e_err = 0;
+    e_kind = FrameErrNone;
+    e_remap = '0;
+    e_reject = 0;
+    e_handover = 0;
+    e_overrun = 0;
+    e_clip = '0;
+
+    if (!cur.rst_n) begin
+      model_reset();
+      return;
+    end
+
+    // acm read data in the second cycle after the request cycle
+    rd_pipe_valid[1] = rd_pipe_valid[0];
+    rd_pipe_data[1]  = rd_pipe_data[0];
+    rd_pipe_valid[0] = cur.rd_en;
+    if (cur.rd_en) rd_pipe_data[0] = m_mem[m_acm_half][cur.rd_slot][cur.rd_beat];
+
+    // read ports see the state before the edge
+    e_rd_map = cur.rd_shadow ? m_shadow[cur.rd_channel].map : m_active[cur.rd_channel].map;
+    e_rd_slot = cur.rd_shadow ? m_shadow[cur.rd_channel].slot : m_active[cur.rd_channel].slot;
+    e_clip_count = m_clip[cur.clip_rd_index];
+
+    // marks of a capture are sampled two edges after its boundary
+    if (m_init_marks != 0) m_init_marks--;
+    if (m_init_marks == 1) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        m_tags[m_init_half][s].start = cur.mark_start[s] && !m_mask_start[s];
+        m_tags[m_init_half][s].close = cur.mark_close[s] && !m_mask_close[s];
+        m_tags[m_init_half][s].gen   = gen_t'(m_gen[s]);
+      end
+    end
+
+    // clip events of the beat presented before this edge
+    for (int i = 0; i < NumInputs; i++) begin
+      bit event_in;
+      event_in = prev_valid && (prev_beat == i / InputsPerBeat) && prev_clip[i%InputsPerBeat];
+      if (cur.clip_clear && cur.clip_clear_index == i) m_clip[i] = event_in ? 1 : 0;
+      else if (event_in && m_clip[i] != CountMax) m_clip[i] = m_clip[i] + 1;
+    end
+
+    // framing
+    boundary = 0;
+    good = 0;
+    early = 0;
+    missing = 0;
+    chan_err = 0;
+    if (cur.valid) begin
+      case (m_frame)
+        Hunt: boundary = cur.sos && cur.channel == 0;
+        Complete: begin
+          if (!cur.sos) missing = 1;
+          else if (cur.channel != 0) chan_err = 1;
+          else boundary = 1;
+        end
+        default: begin
+          if (cur.sos && cur.channel == 0) begin
+            early = 1;
+            boundary = 1;
+          end else if (cur.sos || int'(cur.channel) != m_pos / BeatsPerChannel) begin
+            chan_err = 1;
+          end else begin
+            good = 1;
+          end
+        end
+      endcase
+    end
+    last = good && m_pos == BeatsPerSpectrum - 1;
+    e_abort = (m_frame == InSpectrum) && (early || chan_err);
+    e_err = early || missing || chan_err;
+    e_kind = early ? FrameErrEarlySos : missing ? FrameErrMissingSos :
+        chan_err ? FrameErrChannel : FrameErrNone;
+    e_boundary = boundary;
+
+    // table commit at the boundary
+    applied = boundary && m_pending;
+    if (applied) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        old_mapped[s]  = m_slot_mapped[s];
+        old_channel[s] = m_slot_channel[s];
+      end
+      for (int c = 0; c < NumChannels; c++) m_active[c] = m_shadow[c];
+      rebuild_slot_view();
+      for (int s = 0; s < NumSlots; s++) begin
+        e_remap[s] = (old_mapped[s] != m_slot_mapped[s]) ||
+            (old_mapped[s] && old_channel[s] != m_slot_channel[s]);
+        if (e_remap[s]) m_gen[s] = (m_gen[s] + 1) % 256;
+      end
+    end
+
+    // shadow write
+    if (cur.wr) begin
+      conflict = 0;
+      if (cur.wr_map) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (c != int'(cur.wr_channel) && m_shadow[c].map && m_shadow[c].slot == int'(cur.wr_slot))
+            conflict = 1;
+        end
+      end
+      e_reject = conflict;
+      if (!conflict) m_shadow[cur.wr_channel] = cur.wr_map ? '{1, int'(cur.wr_slot)} : '{0, 0};
+    end
+    m_pending = cur.commit || (m_pending && !applied);
+
+    // presented beat
+    if (boundary || good) begin
+      e_valid = 1;
+      e_data = cur.data;
+      e_channel = int'(cur.channel);
+      e_beat = boundary ? 0 : m_pos % BeatsPerChannel;
+      e_sos = boundary;
+      e_hit = m_active[cur.channel].map;
+      e_slot = m_active[cur.channel].slot;
+      for (int j = 0; j < InputsPerBeat; j++) begin
+        clip[j] = part_clipped(cur.data[j].re) || part_clipped(cur.data[j].im);
+      end
+      e_clip = clip;
+    end
+
+    if (boundary) begin
+      m_frame = InSpectrum;
+      m_pos   = 1;
+    end else if (missing || chan_err) begin
+      m_frame = Hunt;
+    end else if (good) begin
+      m_pos++;
+      if (m_pos == BeatsPerSpectrum) m_frame = Complete;
+    end
+
+    // capture
+    cap_before = m_cap;
+    begun = 0;
+    if (boundary) begin
+      if (m_cap != Full) begin
+        begun = 1;
+      end else if (cur.busy) begin
+        e_overrun = 1;
+      end else begin
+        e_handover = 1;
+        e_half = m_cap_half;
+        for (int s = 0; s < NumSlots; s++) begin
+          e_tags[s] = m_tags[m_cap_half][s];
+          m_mask_start[s] = m_tags[m_cap_half][s].start;
+          m_mask_close[s] = m_tags[m_cap_half][s].close;
+        end
+        m_acm_half = m_cap_half;
+        m_cap_half = 1 - m_cap_half;
+        begun = 1;
+      end
+      if (begun) begin
+        if (!e_handover) begin
+          m_mask_start = '0;
+          m_mask_close = '0;
+        end
+        m_cap = Filling;
+        for (int s = 0; s < NumSlots; s++) begin
+          m_tags[m_cap_half][s].valid   = 0;
+          m_tags[m_cap_half][s].clipped = 0;
+        end
+        m_init_marks = 3;
+        m_init_half  = m_cap_half;
+      end
+    end else if ((missing || chan_err) && m_cap == Filling) begin
+      m_cap = Free;
+    end else if (last && m_cap == Filling) begin
+      m_cap = Full;
+    end
+    captured = e_valid && (boundary ? begun : cap_before == Filling);
+    if (captured && e_hit) begin
+      m_mem[m_cap_half][e_slot][e_beat] = cur.data;
+      if (e_clip != 0) m_tags[m_cap_half][e_slot].clipped = 1;
+      if (e_beat == BeatsPerChannel - 1) m_tags[m_cap_half][e_slot].valid = 1;
+    end
+
+  endfunction
+
+  // compare the design against the model
+  function automatic void check();
+    if (!cur.rst_n) begin
+      if (beat.valid || beat.abort || mark.boundary || mark.handover || snap.handover ||
+          csr.boundary || csr.frame_err || csr.acm_overrun || csr.tbl_reject ||
+          slotmap.remap != 0 || s_axis_tready) begin
+        $fatal(1, "output active in reset");
+      end
+      return;
+    end
+    if (!s_axis_tready) $fatal(1, "tready low out of reset");
+    if (beat.valid !== e_valid)
+      $fatal(1, "cycle %0d: beat valid %b, expected %b", cycle_count, beat.valid, e_valid);
+    if (e_valid) begin
+      if (beat.data !== e_data) $fatal(1, "cycle %0d: beat data", cycle_count);
+      if (beat.channel !== channel_t'(e_channel) || beat.beat !== beat_t'(e_beat) || beat.sos !== e_sos) begin
+        $fatal(1, "cycle %0d: beat position %0d.%0d sos %b, expected %0d.%0d sos %b", cycle_count,
+               beat.channel, beat.beat, beat.sos, e_channel, e_beat, e_sos);
+      end
+      if (beat.slot_hit !== e_hit || (e_hit && beat.slot !== slot_t'(e_slot))) begin
+        $fatal(1, "cycle %0d: slot lookup %b/%0d, expected %b/%0d", cycle_count, beat.slot_hit,
+               beat.slot, e_hit, e_slot);
+      end
+    end
+    if (beat.abort !== e_abort)
+      $fatal(1, "cycle %0d: abort %b, expected %b", cycle_count, beat.abort, e_abort);
+    if (mark.boundary !== e_boundary || csr.boundary !== e_boundary)
+      $fatal(1, "cycle %0d: boundary", cycle_count);
+    if (csr.frame_err !== e_err || (e_err && csr.frame_err_kind !== e_kind)) begin
+      $fatal(1, "cycle %0d: frame error %b %s, expected %b %s", cycle_count, csr.frame_err,
+             csr.frame_err_kind.name(), e_err, e_kind.name());
+    end
+    if (slotmap.remap !== e_remap)
+      $fatal(1, "cycle %0d: remap %h, expected %h", cycle_count, slotmap.remap, e_remap);
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slotmap.mapped[s] !== m_slot_mapped[s] || slotmap.channel[s] !== channel_t'(m_slot_channel[s]) ||
+          slotmap.gen[s] !== gen_t'(m_gen[s])) begin
+        $fatal(1, "cycle %0d: slot %0d map %b/%0d/%0d, expected %b/%0d/%0d", cycle_count, s,
+               slotmap.mapped[s], slotmap.channel[s], slotmap.gen[s], m_slot_mapped[s],
+               m_slot_channel[s], m_gen[s]);
+      end
+    end
+    if (csr.tbl_pending !== m_pending) $fatal(1, "cycle %0d: pending", cycle_count);
+    if (csr.tbl_reject !== e_reject)
+      $fatal(1, "cycle %0d: reject %b, expected %b", cycle_count, csr.tbl_reject, e_reject);
+    if (csr.tbl_rd_map !== e_rd_map || (e_rd_map && csr.tbl_rd_slot !== slot_t'(e_rd_slot))) begin
+      $fatal(1, "cycle %0d: table read", cycle_count);
+    end
+    if (csr.clip_rd_count !== e_clip_count) begin
+      $fatal(1, "cycle %0d: clip count %0d, expected %0d", cycle_count, csr.clip_rd_count,
+             e_clip_count);
+    end
+    if (snap.handover !== e_handover || mark.handover !== e_handover)
+      $fatal(1, "cycle %0d: handover %b, expected %b", cycle_count, snap.handover, e_handover);
+    if (e_handover) begin
+      if (snap.half !== 1'(e_half)) $fatal(1, "cycle %0d: handover half", cycle_count);
+      for (int s = 0; s < NumSlots; s++) begin
+        if (snap.tags[s] !== e_tags[s]) begin
+          $fatal(1, "cycle %0d: tag of slot %0d %h, expected %h", cycle_count, s, snap.tags[s],
+                 e_tags[s]);
+        end
+        if (mark.carried_start[s] !== e_tags[s].start || mark.carried_close[s] !== e_tags[s].close) begin
+          $fatal(1, "cycle %0d: carried marks of slot %0d", cycle_count, s);
+        end
+      end
+    end
+    if (csr.acm_overrun !== e_overrun)
+      $fatal(1, "cycle %0d: overrun %b, expected %b", cycle_count, csr.acm_overrun, e_overrun);
+    if (rd_pipe_valid[1] && snap.rd_data !== rd_pipe_data[1]) begin
+      $fatal(1, "cycle %0d: snapshot read %h, expected %h", cycle_count, snap.rd_data,
+             rd_pipe_data[1]);
+    end
+
+    // coverage
+    if (e_boundary) n_boundaries++;
+    if (e_handover) n_handovers++;
+    if (e_overrun) n_overruns++;
+    if (e_err) n_err[e_kind]++;
+    if (e_abort) n_aborts++;
+    if (e_err && !e_abort && e_kind == FrameErrChannel) n_channel_err_idle++;
+    if (e_valid && e_clip != 0) n_clipped_beats++;
+    if (e_reject) n_rejects++;
+    if (e_remap != 0) n_remaps++;
+    if (rd_pipe_valid[1]) n_reads++;
+  endfunction
+
+  // acm: takes a handed-over half, reads its valid slots, holds it a while
+  function automatic void acm_step();
+    if (!cur.rst_n) begin
+      acm_holding = 0;
+      acm_busy = 0;
+      acm_reads.delete();
+    end else if (snap.handover) begin
+      if (acm_holding || acm_busy) $fatal(1, "hand-over while the acm holds a half");
+      acm_holding = 1;
+      acm_raise = urange(0, 2);
+      acm_hold = urange(acm_hold_min, acm_hold_max);
+      acm_reads.delete();
+      for (int s = 0; s < NumSlots; s++) begin
+        if (snap.tags[s].valid) begin
+          n_valid_tags++;
+          for (int b = 0; b < BeatsPerChannel; b++) acm_reads.push_back(s * BeatsPerChannel + b);
+        end
+      end
+      acm_reads.shuffle();
+    end
+    snap.rd_en = 1'b0;
+    if (acm_holding) begin
+      if (acm_raise != 0) begin
+        acm_raise--;
+      end else begin
+        acm_busy = 1;
+        if (acm_reads.size() != 0) begin
+          if (urange(0, 9) < 7) begin
+            int a;
+            a = acm_reads.pop_front();
+            snap.rd_en = 1'b1;
+            snap.rd_slot = slot_t'(a / BeatsPerChannel);
+            snap.rd_beat = beat_t'(a % BeatsPerChannel);
+          end
+        end else if (acm_hold != 0) begin
+          acm_hold--;
+        end else begin
+          acm_holding = 0;
+          acm_busy = 0;
+        end
+      end
+    end
+    if (!snap.rd_en) begin
+      snap.rd_slot = slot_t'($urandom);
+      snap.rd_beat = beat_t'($urandom);
+    end
+    snap.busy = acm_busy;
+  endfunction
+
+  // sched: pending marks, cleared one cycle after the half that carried them
+  function automatic void sched_step();
+    if (!cur.rst_n) begin
+      sched_start = '0;
+      sched_close = '0;
+      sched_clear_start = '0;
+      sched_clear_close = '0;
+      sched_delay = 0;
+    end else begin
+      if (sched_delay != 0) sched_delay--;
+      if (sched_delay == 0) begin
+        sched_start &= ~sched_clear_start;
+        sched_close &= ~sched_clear_close;
+        sched_clear_start = '0;
+        sched_clear_close = '0;
+      end
+      if (mark.handover) begin
+        if ((mark.carried_start & ~sched_start) != 0 || (mark.carried_close & ~sched_close) != 0) begin
+          $fatal(1, "cycle %0d: a carried mark was not pending", cycle_count);
+        end
+        sched_clear_start = mark.carried_start;
+        sched_clear_close = mark.carried_close;
+        sched_delay = urange(1, 2);
+      end else if (urange(0, 59) == 0) begin
+        if (urange(0, 1) == 0) sched_start[urange(0, NumSlots-1)] = 1'b1;
+        else sched_close[urange(0, NumSlots-1)] = 1'b1;
+      end
+    end
+    mark.start = sched_start;
+    mark.close = sched_close;
+  endfunction
+
+  task automatic do_reset(int cycles);
+    item_t it;
+    for (int k = 0; k < cycles; k++) begin
+      it = idle_item();
+      it.reset = 1'b1;
+      it.valid = 1'b1;
+      stim_q.push_back(it);
+    end
+    drain();
+  endtask
+
+  // table write through the stimulus queue
+  task automatic table_write(int channel, bit map, int slot, int expect_reject);
+    item_t it;
+    it = idle_item();
+    it.valid = 1'b0;
+    it.wr = 1'b1;
+    it.wr_channel = channel_t'(channel);
+    it.wr_map = map;
+    it.wr_slot = slot_t'(slot);
+    stim_q.push_back(it);
+    drain();
+    if (expect_reject >= 0 && int'(write_rejected) != expect_reject) begin
+      $fatal(1, "table write %0d->%0d: reject %b", channel, slot, write_rejected);
+    end
+  endtask
+
+  task automatic table_commit();
+    item_t it;
+    it = idle_item();
+    it.valid = 1'b0;
+    it.commit = 1'b1;
+    stim_q.push_back(it);
+    drain();
+  endtask
+
+  // unmap one mapped channel and give its slot to an unmapped one
+  task automatic change_shadow();
+    int from;
+    int to;
+    int slot;
+    from = urange(0, NumChannels - 1);
+    for (int k = 0; k < NumChannels && !m_shadow[from].map; k++) from = (from + 1) % NumChannels;
+    if (!m_shadow[from].map) $fatal(1, "no mapped channel to move");
+    slot = m_shadow[from].slot;
+    to   = urange(0, NumChannels - 1);
+    while (m_shadow[to].map) to = urange(0, NumChannels - 1);
+    table_write(from, 1'b0, 0, 0);
+    table_write(to, 1'b1, slot, 0);
+  endtask
+
+  // commit placed at an offset from the cycle that accepts the next sos
+  task automatic commit_at_offset(int offset);
+    int sos_index;
+    int remaps_before;
+    int boundaries_before;
+    int target;
+    push_spectrum(KindClean, 0);
+    drain();
+    change_shadow();
+    change_shadow();
+    push_idle(8);
+    sos_index = stim_q.size();
+    gap_mode  = 0;
+    push_spectrum(KindClean, 0);
+    target = sos_index + offset;
+    stim_q[target].commit = 1'b1;
+    remaps_before = n_remaps;
+    boundaries_before = n_boundaries;
+    drain();
+    if (n_boundaries != boundaries_before + 1) $fatal(1, "commit test: boundary count");
+    if (offset < 0 && n_remaps != remaps_before + 1)
+      $fatal(1, "commit at %0d: not applied at this boundary", offset);
+    if (offset >= 0 && n_remaps != remaps_before)
+      $fatal(1, "commit at %0d: applied too early", offset);
+    if ((offset >= 0) != m_pending) $fatal(1, "commit at %0d: pending flag", offset);
+    push_spectrum(KindClean, 0);
+    drain();
+    if (m_pending) $fatal(1, "commit at %0d: still pending", offset);
+    if (offset >= 0 && n_remaps != remaps_before + 1)
+      $fatal(1, "commit at %0d: not applied at the next boundary", offset);
+  endtask
+
+  // a batch of random spectra
+  task automatic random_spectra(int count);
+    kind_e kind;
+    int r;
+    int at;
+    for (int n = 0; n < count; n++) begin
+      gap_mode = urange(0, 2);
+      r = urange(0, 99);
+      kind = r < 60 ? KindClean : r < 70 ? KindEarly : r < 76 ? KindMissing : r < 82 ? KindSkip :
+          r < 88 ? KindSosNonzero : r < 94 ? KindExtraBeat : KindShortChannel;
+      at = urange(1, BeatsPerSpectrum - 1);
+      if (kind == KindEarly && urange(0, 1) == 0) begin
+        // early sos right after a channel's last beat, at full rate
+        at = BeatsPerChannel * urange(1, NumChannels - 1);
+        gap_mode = 0;
+        n_early_channel_edge++;
+      end
+      if (kind inside {KindSkip, KindSosNonzero, KindExtraBeat})
+        at = BeatsPerChannel * urange(1, NumChannels - 1);
+      if (kind == KindShortChannel)
+        at = BeatsPerChannel * urange(0, NumChannels - 2) + urange(1, 3);
+      if (kind == KindSosNonzero && urange(0, 2) == 0) at = 0;
+      if (kind == KindMissing || at == 0) begin
+        push_spectrum(KindClean, 0);
+      end
+      push_spectrum(kind, at);
+      if (kind == KindEarly) begin
+        push_spectrum(KindClean, 0);
+      end
+      drain();
+    end
+  endtask
+
+  initial begin
+    seed = Seed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata = '0;
+    s_axis_tuser = '0;
+    snap.busy = 1'b0;
+    snap.rd_en = 1'b0;
+    mark.start = '0;
+    mark.close = '0;
+    gap_mode = 0;
+    random_source::clip_permille = 4;
+    random_csr = 0;
+    acm_hold_min = 20;
+    acm_hold_max = 800;
+    cycle_count = 0;
+    model_reset();
+    #1;
+    if (beat.valid || beat.abort || snap.handover || mark.boundary || s_axis_tready) begin
+      $fatal(1, "outputs active before the first clock edge in reset");
+    end
+
+    started = 1'b1;
+    do_reset(4);
+
+    // beats before the first sos are dropped silently
+    push_garbage(200);
+    drain();
+    if (n_err[1] + n_err[2] + n_err[3] != 0 || n_boundaries != 0) $fatal(1, "garbage before sync");
+
+    // duplicate rejection and moves
+    table_write(10, 1'b1, 3, 0);
+    table_write(11, 1'b1, 3, 1);
+    table_write(10, 1'b1, 4, 0);
+    table_write(11, 1'b1, 3, 0);
+    table_write(11, 1'b1, 3, 0);
+    table_write(12, 1'b1, 4, 1);
+    table_write(10, 1'b0, 0, 0);
+    table_write(12, 1'b1, 4, 0);
+    table_write(0, 1'b1, 7, 0);
+    table_write(255, 1'b1, 31, 0);
+    for (int c = 20; c < 48; c++) table_write(c, 1'b1, c - 16, -1);
+    table_commit();
+    push_idle(20);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindClean, 0);
+    drain();
+    if (n_remaps == 0) $fatal(1, "first commit not applied");
+
+    // commit timing around one boundary
+    for (int offset = -3; offset <= 2; offset++) commit_at_offset(offset);
+
+    // every framing error kind at full rate
+    gap_mode = 0;
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindSosNonzero, 0);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindMissing, 0);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindSkip, BeatsPerChannel * 100);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindEarly, BeatsPerChannel * 37);
+    n_early_channel_edge++;
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindShortChannel, BeatsPerChannel * 50 + 2);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindExtraBeat, BeatsPerChannel * 60);
+    push_spectrum(KindSosNonzero, BeatsPerChannel * 70);
+    push_spectrum(KindEarly, 1);
+    push_spectrum(KindEarly, BeatsPerSpectrum - 1);
+    push_spectrum(KindClean, 0);
+    drain();
+    if (n_err[FrameErrEarlySos] != 3 || n_err[FrameErrMissingSos] != 1 ||
+        n_err[FrameErrChannel] != 5 || n_channel_err_idle != 1) begin
+      $fatal(1, "directed framing errors miscounted");
+    end
+
+    // clean spectra at full rate, every half handed over
+    acm_hold_min = 0;
+    acm_hold_max = 50;
+    gap_mode = 0;
+    for (int n = 0; n < 4; n++) push_spectrum(KindClean, 0);
+    drain();
+
+    // acm holding over several spectra
+    acm_hold_min = 2500;
+    acm_hold_max = 4000;
+    for (int n = 0; n < 8; n++) push_spectrum(KindClean, 0);
+    push_spectrum(KindEarly, 300);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindSkip, 500);
+    push_spectrum(KindClean, 0);
+    drain();
+    if (n_overruns == 0) $fatal(1, "no overrun seen");
+
+    // random spectra with table traffic
+    acm_hold_min = 20;
+    acm_hold_max = 2000;
+    random_source::clip_permille = 8;
+    random_csr = 1;
+    random_spectra(NumRandomSpectra / 2);
+
+    // reset in the middle of a spectrum
+    gap_mode = 0;
+    push_spectrum(KindEarly, 600);
+    do_reset(3);
+    push_garbage(50);
+    push_spectrum(KindClean, 0);
+    drain();
+    for (int c = 0; c < 64; c++) table_write(c, 1'b1, c % NumSlots, -1);
+    table_commit();
+    random_spectra(NumRandomSpectra / 2);
+    push_idle(10);
+    drain();
+
+    $display("boundaries %0d, hand-overs %0d, overruns %0d, aborts %0d, rejects %0d, remaps %0d",
+             n_boundaries, n_handovers, n_overruns, n_aborts, n_rejects, n_remaps);
+    $display("errors: early %0d, missing %0d, channel %0d; early on a channel edge %0d", n_err[1],
+             n_err[2], n_err[3], n_early_channel_edge);
+    $display("snapshot reads %0d, valid tags %0d, clipped beats %0d, clears on an event %0d",
+             n_reads, n_valid_tags, n_clipped_beats, n_clear_hits);
+    $display("channel errors between spectra %0d, cycles %0d", n_channel_err_idle, cycle_count);
+    if (n_err[1] == 0 || n_err[2] == 0 || n_err[3] == 0 || n_early_channel_edge == 0 ||
+        n_handovers < 10 || n_overruns == 0 || n_rejects == 0 || n_clear_hits == 0 ||
+        n_reads == 0 || n_channel_err_idle == 0) begin
+      $fatal(1, "scenario coverage incomplete");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,277 @@
+module qh_ingest_checker
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // input port
+    input logic s_axis_tready,
+
+    // presented beats
+    input logic     beat_valid,
+    input channel_t beat_channel,
+    input beat_t    beat_index,
+    input logic     beat_sos,
+    input logic     beat_slot_hit,
+    input slot_t    beat_slot,
+    input logic     beat_abort,
+
+    // active table
+    input logic     [NumSlots-1:0] mapped,
+    input channel_t [NumSlots-1:0] channel,
+    input gen_t     [NumSlots-1:0] gen,
+    input logic     [NumSlots-1:0] remap,
+
+    // boundaries and hand-over
+    input logic mark_boundary,
+    input logic mark_handover,
+    input logic csr_boundary,
+    input logic snap_handover,
+    input logic snap_half,
+    input logic snap_busy,
+    input logic snap_rd_en,
+    input logic acm_overrun,
+
+    // framing and table events
+    input logic       frame_err,
+    input frame_err_e frame_err_kind,
+    input logic       tbl_wr,
+    input logic       tbl_reject,
+    input logic       tbl_pending,
+
+    // capture writes
+    input logic capture_write,
+    input logic capture_half,
+
+    // clip counters
+    input logic [NumInputs-1:0][CountWidth-1:0] clip_count,
+    input logic                                 clip_clear,
+    input logic [SlotWidth-1:0]                 clip_clear_index
+);
+
+  localparam int unsigned PosWidth = $clog2(BeatsPerSpectrum);
+  localparam logic [PosWidth-1:0] LastPos = PosWidth'(BeatsPerSpectrum - 1);
+  localparam logic [CountWidth-1:0] CountMax = '1;
+
+  logic in_spectrum_q;
+  logic [PosWidth-1:0] next_pos_q;
+  logic [PosWidth-1:0] beat_pos;
+  logic held_q;
+  logic last_half_q;
+  logic seen_handover_q;
+  logic duplicate;
+  logic lookup_ok;
+
+  logic past_valid_q;
+  logic busy_q;
+  logic pending_q;
+  logic tbl_wr_q;
+  logic [NumSlots-1:0] mapped_q;
+  channel_t [NumSlots-1:0] channel_q;
+  gen_t [NumSlots-1:0] gen_q;
+  logic [NumInputs-1:0][CountWidth-1:0] clip_count_q;
+  logic [NumInputs-1:0] clip_cleared;
+  logic [NumInputs-1:0] clip_cleared_q;
+
+  // expected order of presented beats
+  assign beat_pos = {beat_channel, beat_index};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_spectrum_q <= 1'b0;
+      next_pos_q    <= '0;
+    end else if (beat_valid) begin
+      in_spectrum_q <= beat_pos != LastPos;
+      next_pos_q    <= beat_pos + PosWidth'(1);
+    end else if (beat_abort) begin
+      in_spectrum_q <= 1'b0;
+    end
+  end
+
+  // acm hold and hand-over order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q          <= 1'b0;
+      last_half_q     <= 1'b0;
+      seen_handover_q <= 1'b0;
+    end else begin
+      held_q <= snap_handover;
+      if (snap_handover) begin
+        last_half_q     <= snap_half;
+        seen_handover_q <= 1'b1;
+      end
+    end
+  end
+
+  // previous cycle
+  always_comb begin
+    for (int i = 0; i < NumInputs; i++) begin
+      clip_cleared[i] = clip_clear && (clip_clear_index == SlotWidth'(i));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_valid_q   <= rst_n;
+    busy_q         <= snap_busy;
+    pending_q      <= tbl_pending;
+    tbl_wr_q       <= tbl_wr;
+    mapped_q       <= mapped;
+    channel_q      <= channel;
+    gen_q          <= gen;
+    clip_count_q   <= clip_count;
+    clip_cleared_q <= clip_cleared;
+  end
+
+  // table consistency
+  always_comb begin
+    duplicate = 1'b0;
+    for (int a = 0; a < NumSlots; a++) begin
+      for (int b = a + 1; b < NumSlots; b++) begin
+        if (mapped[a] && mapped[b] && (channel[a] == channel[b])) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lookup_ok = 1'b1;
+    if (beat_slot_hit) begin
+      lookup_ok = mapped[beat_slot] && (channel[beat_slot] == beat_channel);
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (mapped[s] && (channel[s] == beat_channel)) begin
+          lookup_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // reset and input port
+  a_ready_is_reset :
+  assert property (@(posedge clk) s_axis_tready == rst_n);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !beat_valid && !beat_abort && !mark_boundary && !mark_handover && !snap_handover &&
+      !acm_overrun && !frame_err && !tbl_reject && (remap == '0));
+
+  // beat order
+  a_sos_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_sos |-> (beat_channel == '0) && (beat_index == '0));
+
+  a_beat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_sos |-> in_spectrum_q && (beat_pos == next_pos_q));
+
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_abort |-> !beat_valid || beat_sos);
+
+  a_abort_in_spectrum :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_abort |-> in_spectrum_q);
+
+  a_abort_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_abort |-> frame_err);
+
+  // framing errors
+  a_error_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_err |-> frame_err_kind != FrameErrNone);
+
+  a_early_sos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_err && (frame_err_kind == FrameErrEarlySos) |-> beat_valid && beat_sos && beat_abort);
+
+  a_other_error_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_err && (frame_err_kind != FrameErrEarlySos) |-> !beat_valid);
+
+  // boundary alignment
+  a_boundary_is_sos :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_boundary == (beat_valid && beat_sos));
+
+  a_boundary_csr :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_boundary == mark_boundary);
+
+  a_remap_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) (remap != '0) |-> mark_boundary);
+
+  a_pending_until_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q && pending_q && !tbl_pending |-> mark_boundary);
+
+  a_reject_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_reject |-> tbl_wr_q);
+
+  // slot table
+  a_one_channel_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+
+  a_lookup_matches_table :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> lookup_ok);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    a_unmapped_channel_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) !mapped[s] |-> channel[s] == '0);
+
+    a_gen_steps_on_remap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && remap[s] |-> gen[s] == gen_q[s] + gen_t'(1));
+
+    a_gen_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && !remap[s] |-> gen[s] == gen_q[s]);
+
+    a_map_changes_on_remap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && !remap[s] |-> (mapped[s] == mapped_q[s]) && (channel[s] == channel_q[s]));
+  end
+
+  // hand-over
+  a_handover_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_handover == mark_handover);
+
+  a_handover_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_handover |-> mark_boundary);
+
+  a_handover_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_handover |-> !busy_q);
+
+  a_halves_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_handover && seen_handover_q |-> snap_half != last_half_q);
+
+  a_overrun_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) acm_overrun |-> mark_boundary);
+
+  a_overrun_or_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acm_overrun && snap_handover));
+
+  // acm half is never written
+  a_held_half_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_write && (capture_half == snap_half) |-> !snap_busy && !snap_handover && !held_q);
+
+  a_read_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_rd_en |-> snap_busy || snap_handover || held_q);
+
+  // clip counters
+  for (genvar i = 0; i < NumInputs; i++) begin : g_clip
+    a_clip_steps_by_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && !clip_cleared_q[i] |->
+        (clip_count[i] == clip_count_q[i]) || (clip_count[i] == clip_count_q[i] + CountWidth'(1)));
+
+    a_clip_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && !clip_cleared_q[i] && (clip_count_q[i] == CountMax) |->
+        clip_count[i] == CountMax);
+
+    a_clip_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q && clip_cleared_q[i] |-> clip_count[i] <= CountWidth'(1));
+  end
+
+endmodule

@@ -1,0 +1,56 @@
+module qh_ingest_clip
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // presented beat
+    input logic                      beat_valid,
+    input beat_t                     beat_index,
+    input logic  [InputsPerBeat-1:0] beat_clip,
+
+    // host access
+    input  logic [ SlotWidth-1:0] rd_index,
+    output logic [CountWidth-1:0] rd_count,
+    input  logic                  clear,
+    input  logic [ SlotWidth-1:0] clear_index
+);
+
+  localparam int unsigned InputWidth = $clog2(NumInputs);
+  localparam logic [CountWidth-1:0] CountMax = '1;
+
+  logic [NumInputs-1:0][CountWidth-1:0] count_q;
+  logic [NumInputs-1:0] event_in;
+
+  always_comb begin
+    for (int b = 0; b < BeatsPerChannel; b++) begin
+      for (int j = 0; j < InputsPerBeat; j++) begin
+        event_in[b*InputsPerBeat+j] = beat_valid && (beat_index == beat_t'(b)) && beat_clip[j];
+      end
+    end
+  end
+
+  // saturating counters, an event in the clear cycle leaves 1
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int i = 0; i < NumInputs; i++) begin
+        if (clear && (clear_index == InputWidth'(i))) begin
+          count_q[i] <= CountWidth'(event_in[i]);
+        end else if (event_in[i] && (count_q[i] != CountMax)) begin
+          count_q[i] <= count_q[i] + CountWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_count <= '0;
+    end else begin
+      rd_count <= count_q[rd_index];
+    end
+  end
+
+endmodule
