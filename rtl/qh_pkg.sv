@@ -176,4 +176,56 @@ package qh_pkg;
     return (i * (2 * NumInputs + 1 - i)) / 2 + (j - i);
   endfunction
 
+  // solver: vector engine commands and results
+
+  localparam int unsigned VecCols = MaxRank;
+  localparam int unsigned VecColWidth = $clog2(VecCols);
+  localparam int unsigned VecElemWidth = $clog2(NumInputs);
+  localparam int unsigned VecDataLen = InputsPerBeat;
+  localparam int unsigned VecChunkWidth = 3;
+  localparam int unsigned VecAccWidth = 32;
+  localparam int unsigned VecShiftWidth = 5;
+  localparam int unsigned VecExpWidth = 7;
+
+  // warm-start store: word {slot, column, element / 4}, four elements of 16+16
+  localparam int unsigned QstoreDepth = NumSlots * MaxRank * NumInputs / 4;
+  localparam int unsigned QstoreAddrWidth = $clog2(QstoreDepth);
+  localparam int unsigned QstoreWordWidth = 4 * 2 * WarmWidth;
+
+  typedef enum logic [2:0] {
+    VecMatvec = 3'd0,
+    VecDot = 3'd1,
+    VecAxpy = 3'd2,
+    VecScale = 3'd3,
+    VecXmq = 3'd4,
+    VecLoad = 3'd5,
+    VecRead = 3'd6
+  } vec_op_e;
+
+  typedef struct packed {
+    logic signed [VecAccWidth-1:0] im;
+    logic signed [VecAccWidth-1:0] re;
+  } vec_acc_t;
+
+  // per-operation field use is given in the solver unit document
+  typedef struct packed {
+    vec_op_e op;
+    logic [VecCols-1:0] mask;
+    logic [VecCols-1:0] x_in_z;
+    logic [VecCols-1:0][VecColWidth-1:0] x_col;
+    logic [VecCols-1:0][VecColWidth-1:0] y_col;
+    logic ext;
+    logic to_z;
+    logic [VecChunkWidth-1:0] chunk;
+    mant_t [VecCols-1:0] scalar;
+    logic [VecCols-1:0][VecShiftWidth-1:0] shift;
+    mant_t [VecDataLen-1:0] data;
+  } vec_cmd_t;
+
+  typedef struct packed {
+    vec_acc_t [VecDataLen-1:0] value;
+    logic [VecCols-1:0][VecExpWidth-1:0] exponent;
+    logic [VecCols-1:0] zero;
+  } vec_rsp_t;
+
 endpackage

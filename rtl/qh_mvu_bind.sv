@@ -1,0 +1,20 @@
+bind qh_mvu qh_mvu_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mgs_req       (mgs_op.req),
+    .mgs_gnt       (mgs_op.gnt),
+    .mgs_cmd       (mgs_op.cmd),
+    .mgs_rsp_valid (mgs_op.rsp_valid),
+    .proj_req      (proj_op.req),
+    .proj_gnt      (proj_op.gnt),
+    .proj_cmd      (proj_op.cmd),
+    .proj_rsp_valid(proj_op.rsp_valid),
+    .tri_rd_en     (triangle.rd_en),
+    .tri_rd_row    (triangle.rd_row),
+    .entry_pop     (entry_pop),
+    .entries_ready (entries_ready),
+    .matvec_active (u_seq.matvec_active),
+    .pair_en       (pair_en),
+    .norm_valid    (norm_valid),
+    .renorm_busy   (renorm_busy)
+);

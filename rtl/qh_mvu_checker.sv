@@ -1,0 +1,142 @@
+module qh_mvu_checker
+  import qh_pkg::*;
+  import qh_mvu_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mgs_req,
+    input logic         mgs_gnt,
+    input vec_cmd_t     mgs_cmd,
+    input logic         mgs_rsp_valid,
+    input logic         proj_req,
+    input logic         proj_gnt,
+    input vec_cmd_t     proj_cmd,
+    input logic         proj_rsp_valid,
+    input logic         tri_rd_en,
+    input tri_row_idx_t tri_rd_row,
+    input logic         entry_pop,
+    input logic         entries_ready,
+    input logic         matvec_active,
+    input logic         pair_en,
+    input logic         norm_valid,
+    input logic         renorm_busy
+);
+
+  localparam int unsigned OutstandingWidth = 3;
+  localparam int unsigned MatvecLimit = 2400;
+  localparam int unsigned MatvecCountWidth = $clog2(MatvecLimit + 1);
+  localparam int unsigned MinShift = 4;
+
+  logic [OutstandingWidth-1:0] mgs_outstanding_q;
+  logic [OutstandingWidth-1:0] proj_outstanding_q;
+  logic [MatvecCountWidth-1:0] matvec_cycles_q;
+  logic mgs_cmd_ok;
+  logic proj_cmd_ok;
+
+  function automatic logic answers(vec_op_e op);
+    return op == VecDot || op == VecXmq || op == VecRead || op == VecMatvec;
+  endfunction
+
+  // what the engine relies on in a command
+  // verilator lint_off UNUSEDSIGNAL
+  // scalars and data are free values
+  function automatic logic legal(vec_cmd_t cmd);
+    logic ok;
+    ok = cmd.op inside {VecMatvec, VecDot, VecAxpy, VecScale, VecXmq, VecLoad, VecRead};
+    if (cmd.op inside {VecMatvec, VecDot, VecAxpy, VecXmq} && cmd.mask == '0) begin
+      ok = 1'b0;
+    end
+    for (int p = 0; p < VecCols; p++) begin
+      if (cmd.op == VecDot && cmd.mask[p] && cmd.x_in_z[p] && (cmd.ext || cmd.x_col[p] != cmd.y_col[p])) begin
+        ok = 1'b0;
+      end
+      if (cmd.op == VecAxpy && cmd.mask[p] && cmd.shift[p] < VecShiftWidth'(MinShift)) begin
+        ok = 1'b0;
+      end
+      for (int q = p + 1; q < VecCols; q++) begin
+        if (cmd.op == VecAxpy && cmd.mask[p] && cmd.mask[q] && cmd.y_col[p] == cmd.y_col[q]) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    if ((cmd.op == VecScale || cmd.op == VecXmq) && cmd.shift[0] < VecShiftWidth'(MinShift)) begin
+      ok = 1'b0;
+    end
+    if ((cmd.op == VecXmq || (cmd.op == VecDot && cmd.ext))
+        && cmd.chunk >= VecChunkWidth'(NumInputs / VecDataLen)) begin
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign mgs_cmd_ok  = legal(mgs_cmd);
+  assign proj_cmd_ok = legal(proj_cmd);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mgs_outstanding_q  <= '0;
+      proj_outstanding_q <= '0;
+      matvec_cycles_q    <= '0;
+    end else begin
+      mgs_outstanding_q <= mgs_outstanding_q + OutstandingWidth'(mgs_gnt && answers(
+          mgs_cmd.op
+      )) - OutstandingWidth'(mgs_rsp_valid);
+      proj_outstanding_q <= proj_outstanding_q + OutstandingWidth'(proj_gnt && answers(
+          proj_cmd.op
+      )) - OutstandingWidth'(proj_rsp_valid);
+      matvec_cycles_q <= matvec_active ? matvec_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !mgs_gnt && !proj_gnt && !mgs_rsp_valid && !proj_rsp_valid
+      && !tri_rd_en);
+
+  // command handshakes
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mgs_gnt && proj_gnt));
+  a_mgs_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) mgs_gnt |-> mgs_req);
+  a_proj_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_gnt |-> proj_req);
+  a_mgs_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mgs_req && !mgs_gnt |=> mgs_req && $stable(
+      mgs_cmd
+  ));
+  a_proj_held :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_req && !proj_gnt |=> proj_req && $stable(
+      proj_cmd
+  ));
+  a_mgs_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) mgs_gnt |-> mgs_cmd_ok);
+  a_proj_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_gnt |-> proj_cmd_ok);
+
+  // one answer per answering command, in order
+  a_mgs_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mgs_rsp_valid |-> mgs_outstanding_q != '0);
+  a_proj_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_rsp_valid |-> proj_outstanding_q != '0);
+  a_mgs_few_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mgs_outstanding_q < OutstandingWidth'(4));
+  a_proj_few_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_outstanding_q < OutstandingWidth'(5));
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mgs_rsp_valid && proj_rsp_valid));
+
+  // triangle reads and the entry queues
+  a_triangle_row :
+  assert property (@(posedge clk) disable iff (!rst_n) tri_rd_en |-> tri_rd_row < tri_row_idx_t'(TriRows));
+  a_triangle_in_matvec :
+  assert property (@(posedge clk) disable iff (!rst_n) tri_rd_en |-> matvec_active);
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entries_ready);
+
+  // matvec writes only its own results and finishes in bounded time
+  a_matvec_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) norm_valid || renorm_busy |-> matvec_active && !pair_en);
+  a_matvec_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) matvec_cycles_q < MatvecCountWidth'(MatvecLimit));
+
+endmodule

@@ -1,0 +1,433 @@
+module qh_mvu_seq
+  import qh_pkg::*;
+  import qh_mvu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // commands, port 0 is mgs and port 1 is proj
+    input  logic     [NumLanes-1:0] req,
+    input  vec_cmd_t [NumLanes-1:0] cmd,
+    output logic     [NumLanes-1:0] gnt,
+
+    // pipeline state
+    input col_mask_t pend_v,
+    input col_mask_t pend_z,
+    input logic      inflight,
+    input logic      renorm_busy,
+
+    // triangle entries
+    input  logic      entries_ready,
+    output logic      entry_pop,
+    output logic      mv_start,
+    output col_mask_t mv_mask,
+
+    // micro-op
+    output lane_ctl_t [    NumLanes-1:0] lane_ctl,
+    output uop_meta_t                    meta,
+    output src_a_e                       src_a,
+    output src_b_e                       src_b,
+    output src_c_e                       src_c,
+    output logic      [ VecColWidth-1:0] v_col,
+    output logic      [VecElemWidth-1:0] v_elem,
+    output logic      [ VecColWidth-1:0] z_col,
+    output logic      [VecElemWidth-1:0] z_elem,
+    output mant_t                        scalar,
+    output mant_t     [    NumLanes-1:0] data,
+
+    // load, read and renormalization
+    output logic                      load_en,
+    output logic                      load_to_z,
+    output logic  [  VecColWidth-1:0] load_col,
+    output logic  [VecChunkWidth-1:0] load_group,
+    output mant_t [     GroupLen-1:0] load_data,
+    output logic  [  VecColWidth-1:0] group_col,
+    output logic  [VecChunkWidth-1:0] group_index,
+    output logic                      renorm_en,
+    output logic                      read_done,
+    output logic                      matvec_done,
+    output logic                      port
+);
+
+  localparam int unsigned RowWidth = VecElemWidth;
+  localparam logic [RowWidth-1:0] LastRow = RowWidth'(NumInputs - 1);
+  localparam logic [PairWidth-1:0] LastPair = PairWidth'(ElemPairs - 1);
+  localparam logic [PairWidth-1:0] LastChunkPair = PairWidth'(ChunkPairs - 1);
+
+  typedef enum logic [2:0] {
+    SeqIdle,
+    SeqRun,
+    SeqDrain,
+    SeqRenorm,
+    SeqSettle
+  } seq_state_e;
+
+  typedef logic [VecCols-1:0][VecColWidth-1:0] col_list_t;
+
+  seq_state_e state_q;
+  vec_cmd_t cmd_q;
+  logic port_q;
+  logic started_q;
+  col_list_t list_q;
+  logic [VecColWidth-1:0] last_item_q;
+  logic [VecColWidth-1:0] item_q;
+  logic [PairWidth-1:0] pair_q;
+  logic [RowWidth-1:0] row_q;
+
+  logic accept;
+  logic take_port;
+  vec_cmd_t next_cmd;
+  col_list_t next_list;
+  logic [VecColWidth-1:0] next_last;
+  col_mask_t reads_v;
+  col_mask_t reads_z;
+  col_mask_t writes_v;
+  col_mask_t writes_z;
+  logic hazard;
+  logic clear;
+  logic issue;
+  logic idle_slot;
+  logic step_end;
+  logic item_end;
+  logic pair_end;
+  logic row_end;
+  logic run_end;
+  logic renorm_end;
+  logic cmd_done;
+  logic matvec_active;
+  logic [VecColWidth-1:0] item_last;
+  logic [PairWidth-1:0] pair_last;
+  logic [VecColWidth-1:0] col;
+  logic [VecElemWidth-1:0] elem;
+  logic [VecElemWidth-1:0] chunk_elem;
+
+  // set bits of a mask in ascending order
+  function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
+    col_list_t   list;
+    int unsigned count;
+    list  = '0;
+    count = 0;
+    last  = '0;
+    for (int c = 0; c < VecCols; c++) begin
+      if (mask[c]) begin
+        list[count] = VecColWidth'(c);
+        last = VecColWidth'(count);
+        count++;
+      end
+    end
+    return list;
+  endfunction
+
+  // arbitration, mgs first
+  assign take_port = !req[0];
+  assign next_cmd  = cmd[take_port];
+
+  always_comb begin
+    next_last = '0;
+    if (next_cmd.op == VecScale || next_cmd.op == VecLoad || next_cmd.op == VecRead) begin
+      next_list = '0;
+      next_list[0] = next_cmd.x_col[0];
+    end else begin
+      next_list = list_of(next_cmd.mask, next_last);
+    end
+  end
+
+  assign accept = (state_q == SeqIdle || cmd_done) && |req;
+  assign gnt[0] = rst_n && accept && !take_port;
+  assign gnt[1] = rst_n && accept && take_port;
+
+  // columns each command reads and writes
+  always_comb begin
+    reads_v  = '0;
+    reads_z  = '0;
+    writes_v = '0;
+    writes_z = '0;
+    for (int p = 0; p < VecCols; p++) begin
+      if (cmd_q.mask[p]) begin
+        case (cmd_q.op)
+          VecMatvec: begin
+            reads_v[p]  = 1'b1;
+            writes_z[p] = 1'b1;
+          end
+          VecXmq:  reads_v[p] = 1'b1;
+          VecDot: begin
+            if (cmd_q.x_in_z[p]) begin
+              reads_z[cmd_q.x_col[p]] = 1'b1;
+            end else begin
+              reads_v[cmd_q.x_col[p]] = 1'b1;
+            end
+            if (!cmd_q.ext) begin
+              reads_z[cmd_q.y_col[p]] = 1'b1;
+            end
+          end
+          VecAxpy: begin
+            reads_v[cmd_q.x_col[p]]  = 1'b1;
+            reads_z[cmd_q.y_col[p]]  = 1'b1;
+            writes_z[cmd_q.y_col[p]] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+    case (cmd_q.op)
+      VecScale: begin
+        reads_z[cmd_q.x_col[0]]  = 1'b1;
+        writes_v[cmd_q.x_col[0]] = 1'b1;
+      end
+      VecLoad: begin
+        writes_v[cmd_q.x_col[0]] = !cmd_q.to_z;
+        writes_z[cmd_q.x_col[0]] = cmd_q.to_z;
+      end
+      VecRead: reads_v[cmd_q.x_col[0]] = 1'b1;
+      default: ;
+    endcase
+  end
+
+  assign hazard = |((reads_v | writes_v) & pend_v) || |((reads_z | writes_z) & pend_z);
+  assign clear  = started_q || (!hazard && (cmd_q.op != VecRead || !inflight));
+
+  // loop limits
+  always_comb begin
+    item_last = last_item_q;
+    pair_last = LastPair;
+    case (cmd_q.op)
+      VecMatvec: item_last = last_item_q == '0 ? VecColWidth'(1) : last_item_q;
+      VecScale: item_last = '0;
+      VecDot: pair_last = cmd_q.ext ? LastChunkPair : LastPair;
+      VecXmq: pair_last = LastChunkPair;
+      default: ;
+    endcase
+  end
+
+  // a matvec step waits for both entries, and a one-column matvec idles every other cycle
+  assign idle_slot = cmd_q.op == VecMatvec && item_q > last_item_q;
+  assign step_end = item_q == item_last;
+  assign issue = state_q == SeqRun && clear && (cmd_q.op != VecMatvec || item_q != '0 || entries_ready)
+      && cmd_q.op != VecLoad && cmd_q.op != VecRead;
+  assign item_end = step_end;
+  assign pair_end = item_end && pair_q == pair_last;
+  assign row_end = pair_end && (cmd_q.op != VecMatvec || row_q == LastRow);
+  assign run_end = issue && row_end;
+  assign renorm_end = state_q == SeqRenorm && pair_q == LastPair && item_q == last_item_q;
+
+  assign entry_pop = issue && cmd_q.op == VecMatvec && step_end;
+  assign mv_start = accept && next_cmd.op == VecMatvec;
+  assign mv_mask = next_cmd.mask;
+
+  // completion frees the command register in the same cycle
+  always_comb begin
+    cmd_done = 1'b0;
+    case (state_q)
+      SeqRun: begin
+        if (cmd_q.op == VecLoad || cmd_q.op == VecRead) begin
+          cmd_done = clear;
+        end else begin
+          cmd_done = run_end && cmd_q.op != VecMatvec;
+        end
+      end
+      SeqSettle: cmd_done = !renorm_busy;
+      default:   ;
+    endcase
+  end
+
+  assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear;
+  assign read_done = state_q == SeqRun && cmd_q.op == VecRead && clear;
+  assign matvec_done = state_q == SeqSettle && !renorm_busy;
+  assign port = port_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q     <= SeqIdle;
+      port_q      <= 1'b0;
+      started_q   <= 1'b0;
+      item_q      <= '0;
+      pair_q      <= '0;
+      row_q       <= '0;
+      last_item_q <= '0;
+      list_q      <= '0;
+    end else begin
+      if (accept) begin
+        state_q     <= SeqRun;
+        port_q      <= take_port;
+        started_q   <= 1'b0;
+        item_q      <= '0;
+        pair_q      <= '0;
+        row_q       <= '0;
+        last_item_q <= next_last;
+        list_q      <= next_list;
+      end else begin
+        case (state_q)
+          SeqRun: begin
+            if (issue) begin
+              started_q <= 1'b1;
+              if (!item_end) begin
+                item_q <= item_q + 1'b1;
+              end else begin
+                item_q <= '0;
+                if (!pair_end) begin
+                  pair_q <= pair_q + 1'b1;
+                end else begin
+                  pair_q <= '0;
+                  row_q  <= row_q + 1'b1;
+                end
+              end
+              if (run_end && cmd_q.op == VecMatvec) begin
+                state_q <= SeqDrain;
+              end
+            end
+            if (cmd_done) begin
+              state_q <= SeqIdle;
+            end
+          end
+          SeqDrain: begin
+            if (!inflight) begin
+              state_q <= SeqRenorm;
+              item_q  <= '0;
+              pair_q  <= '0;
+            end
+          end
+          SeqRenorm: begin
+            if (pair_q != LastPair) begin
+              pair_q <= pair_q + 1'b1;
+            end else begin
+              pair_q <= '0;
+              item_q <= item_q + 1'b1;
+            end
+            if (renorm_end) begin
+              state_q <= SeqSettle;
+            end
+          end
+          SeqSettle: begin
+            if (cmd_done) begin
+              state_q <= SeqIdle;
+            end
+          end
+          default: state_q <= SeqIdle;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      cmd_q <= next_cmd;
+    end
+  end
+
+  // micro-op fields
+  assign col = list_q[item_q];
+  assign chunk_elem = {cmd_q.chunk[1:0], pair_q[1:0], 1'b0};
+  assign elem = {pair_q, 1'b0};
+
+  always_comb begin
+    lane_ctl = '0;
+    meta = '0;
+    src_a = SrcAEntry;
+    src_b = SrcBV;
+    src_c = SrcCZero;
+    v_col = col;
+    v_elem = elem;
+    z_col = col;
+    z_elem = elem;
+    scalar = cmd_q.scalar[col];
+    data[0] = cmd_q.data[{pair_q[1:0], 1'b0}];
+    data[1] = cmd_q.data[{pair_q[1:0], 1'b1}];
+
+    meta.op = cmd_q.op;
+    meta.port = port_q;
+    meta.col = col;
+    meta.elem = elem;
+    meta.tag = col;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_ctl[lane].tag   = col;
+      lane_ctl[lane].shift = cmd_q.shift[col];
+    end
+
+    case (cmd_q.op)
+      VecMatvec: begin
+        meta.last = pair_q == LastPair;
+        meta.final_op = meta.last && row_q == LastRow && item_q == last_item_q;
+        meta.elem = row_q;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          lane_ctl[lane].accumulate = 1'b1;
+          lane_ctl[lane].first = pair_q == '0;
+          lane_ctl[lane].shift = VecShiftWidth'(MatvecShift);
+        end
+      end
+      VecDot: begin
+        src_a = cmd_q.x_in_z[col] ? SrcAZ : SrcAV;
+        src_b = cmd_q.ext ? SrcBData : SrcBZ;
+        v_col = cmd_q.x_col[col];
+        v_elem = cmd_q.ext ? chunk_elem : elem;
+        z_col = cmd_q.y_col[col];
+        meta.last = pair_q == pair_last;
+        meta.final_op = meta.last && item_q == last_item_q;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          lane_ctl[lane].conj = 1'b1;
+          lane_ctl[lane].accumulate = 1'b1;
+          lane_ctl[lane].first = pair_q == '0;
+          lane_ctl[lane].shift = VecShiftWidth'(DotShift);
+        end
+      end
+      VecAxpy: begin
+        src_a = SrcAScalar;
+        src_c = SrcCZ;
+        v_col = cmd_q.x_col[col];
+        z_col = cmd_q.y_col[col];
+        meta.col = cmd_q.y_col[col];
+        meta.last = 1'b1;
+        meta.final_op = pair_q == LastPair && item_q == last_item_q;
+      end
+      VecScale: begin
+        src_a = SrcAZ;
+        src_b = SrcBScalarRe;
+        scalar = cmd_q.scalar[0];
+        meta.last = 1'b1;
+        meta.final_op = pair_q == LastPair;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          lane_ctl[lane].shift = cmd_q.shift[0];
+        end
+      end
+      VecXmq: begin
+        src_a = SrcAScalar;
+        src_c = SrcCData;
+        v_elem = chunk_elem;
+        meta.tag = pair_q[TagWidth-1:0];
+        meta.last = item_q == last_item_q;
+        meta.final_op = meta.last && pair_q == LastChunkPair;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          lane_ctl[lane].accumulate = 1'b1;
+          lane_ctl[lane].first = item_q == '0;
+          lane_ctl[lane].tag = pair_q[TagWidth-1:0];
+          lane_ctl[lane].shift = cmd_q.shift[0];
+        end
+      end
+      default: ;
+    endcase
+
+    if (state_q == SeqRenorm) begin
+      z_col  = col;
+      z_elem = elem;
+    end
+
+    meta.valid = issue && !idle_slot;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_ctl[lane].valid = issue && !idle_slot;
+    end
+  end
+
+  // load and read
+  assign load_to_z  = cmd_q.to_z;
+  assign load_col   = cmd_q.x_col[0];
+  assign load_group = cmd_q.chunk;
+  for (genvar k = 0; k < GroupLen; k++) begin : g_load
+    assign load_data[k] = cmd_q.data[k];
+  end
+  assign group_col = cmd_q.x_col[0];
+  assign group_index = cmd_q.chunk;
+  assign renorm_en = state_q == SeqRenorm;
+
+  // seen by the checker
+  assign matvec_active = state_q != SeqIdle && cmd_q.op == VecMatvec;
+
+endmodule
