@@ -1,0 +1,19 @@
+rtl/qh_pkg.sv
+rtl/qh_matrix_if.sv
+rtl/qh_vec_if.sv
+rtl/qh_subspace_if.sv
+rtl/qh_slotmap_if.sv
+rtl/qh_hostrd_if.sv
+rtl/qh_solver_csr_if.sv
+rtl/qh_ram_1rw.sv
+rtl/qh_rsqrt_seed.sv
+rtl/qh_mgs_pkg.sv
+rtl/qh_mgs_fpu.sv
+rtl/qh_mgs_coef.sv
+rtl/qh_mgs_scalar.sv
+rtl/qh_mgs_cmd.sv
+rtl/qh_mgs_qstore.sv
+rtl/qh_mgs_ctrl.sv
+rtl/qh_mgs.sv
+rtl/qh_mgs_checker.sv
+rtl/qh_mgs_bind.sv

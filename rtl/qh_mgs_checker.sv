@@ -1,0 +1,103 @@
+module qh_mgs_checker
+  import qh_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 matrix_valid,
+    input logic                                 pending,
+    input logic                                 busy,
+    input logic                                 vec_req,
+    input logic                                 vec_gnt,
+    input vec_cmd_t                             vec_cmd,
+    input logic                                 vec_rsp_valid,
+    input logic                                 subspace_valid,
+    input logic                                 proj_busy,
+    input rank_t                                subspace_rank,
+    input logic     [ VecCols-1:0]              subspace_kept,
+    input rank_t                                columns,
+    input logic                                 solve_done,
+    input logic                                 host_req,
+    input logic                                 host_rvalid,
+    input logic                                 store_en,
+    input logic                                 host_go,
+    input logic                                 fpu_newton,
+    input logic                                 fpu_issue,
+    input logic     [NumSlots-1:0]              remap,
+    input logic     [NumSlots-1:0][VecCols-1:0] warm_valid
+);
+
+  logic host_open_q;
+  logic [NumSlots-1:0] remap_q;
+  logic stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_open_q <= 1'b0;
+      remap_q     <= '0;
+    end else begin
+      remap_q <= remap;
+      if (host_req) begin
+        host_open_q <= 1'b1;
+      end else if (host_rvalid) begin
+        host_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !vec_req && !subspace_valid && !solve_done && !host_rvalid);
+
+  // one solve at a time, and the q file stays with the projector until it is done
+  a_close_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) matrix_valid |-> !pending && !busy);
+  a_start_after_projector :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> !proj_busy);
+
+  // vector engine requests
+  a_vec_held :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_req && !vec_gnt |=> vec_req && $stable(
+      vec_cmd
+  ));
+  a_vec_in_solve :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_req || vec_rsp_valid |-> busy);
+
+  // hand-off to the projector
+  a_subspace_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) subspace_valid |=> !subspace_valid);
+  a_subspace_free :
+  assert property (@(posedge clk) disable iff (!rst_n) subspace_valid |-> !proj_busy);
+  a_subspace_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) subspace_valid == solve_done);
+  a_rank_is_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      subspace_valid |-> subspace_rank == rank_t'($countones(
+      subspace_kept
+  )));
+  a_rank_in_columns :
+  assert property (@(posedge clk) disable iff (!rst_n) subspace_valid |-> subspace_rank <= columns
+      || (columns == '0 && subspace_rank <= rank_t'(1)));
+
+  // host reads, one at a time, waiting for a free ram cycle
+  a_host_one :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req |-> !host_open_q);
+  a_host_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rvalid |-> host_open_q);
+  a_host_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) host_go |-> !store_en);
+
+  // the newton sequence owns the scalar unit
+  a_newton_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fpu_newton |-> !fpu_issue);
+
+  // a remap clears the slot's warm start, winning over a write in the same cycle
+  always_comb begin
+    stale = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      stale = stale || (remap_q[s] && warm_valid[s] != '0);
+    end
+  end
+
+  a_remap_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) !stale);
+
+endmodule
