@@ -6,7 +6,10 @@ module qh_dma_load
 
     // ring control
     input  logic                    ring_enable,
+    // verilator lint_off UNUSEDSIGNAL
+    // descriptors are 16-byte aligned, so the low bits are ignored
     input  logic [AxiAddrWidth-1:0] ring_base,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [            15:0] ring_size,
     input  logic [            15:0] ring_tail,
     output logic [            15:0] ring_head,

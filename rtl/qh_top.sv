@@ -81,7 +81,7 @@ module qh_top
 );
 
   // unit boundaries
-  qh_beat_if beat ();
+  qh_beat_if beat_stream ();
   qh_slotmap_if slotmap ();
   qh_wread_if wread ();
   qh_mark_if mark ();
@@ -96,7 +96,7 @@ module qh_top
   qh_vec_if proj_vec ();
   qh_subspace_if subspace ();
   qh_wproj_if wproj ();
-  qh_revert_if revert ();
+  qh_revert_if stale_revert ();
   qh_wload_if wload ();
   qh_hostrd_if #(.AddrWidth(WstoreHostAddrWidth)) wstore_rd ();
   qh_hostrd_if #(.AddrWidth(QstoreHostAddrWidth)) qstore_rd ();
@@ -115,7 +115,7 @@ module qh_top
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tuser (s_axis_tuser),
-      .beat         (beat),
+      .beat         (beat_stream),
       .slotmap      (slotmap),
       .mark         (mark),
       .snap         (snap),
@@ -125,7 +125,7 @@ module qh_top
   qh_bf u_bf (
       .clk          (clk),
       .rst_n        (rst_n),
-      .beat         (beat),
+      .beat         (beat_stream),
       .wread        (wread),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -141,7 +141,7 @@ module qh_top
       .wread  (wread),
       .slotmap(slotmap),
       .wproj  (wproj),
-      .revert (revert),
+      .revert (stale_revert),
       .wload  (wload),
       .hostrd (wstore_rd),
       .csr    (wstore_csr)
@@ -165,7 +165,7 @@ module qh_top
       .close    (close),
       .solve_req(solve_req),
       .commit   (wproj),
-      .revert   (revert),
+      .revert   (stale_revert),
       .csr      (sched_csr)
   );
 
