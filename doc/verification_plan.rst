@@ -1,0 +1,370 @@
+Quahog-RFI verification plan
+============================
+
+The block is verified at its top level by a C++ testbench around the Verilated
+``qh_top``. Every port is driven or answered by a testbench component, and every
+output spectrum is compared with a transaction-level reference model written
+from the specification. Tests run from a random initial state
+(``--x-assign unique --x-initial unique`` at build, ``+verilator+rand+reset+2``
+at run) with assertions on. Each test prints ``TEST PASSED name`` or
+``TEST FAILED name: reason`` and exits nonzero on failure, and a cycle watchdog
+fails a test that hangs. A stated target that a test measures is printed as a
+``MEASURED`` line with its target, and a missed target fails the test.
+
+The binary takes ``--test NAME --seed N``, and ``--list`` prints the registered
+tests. ``dv/tb/tests.list`` holds the tests and seeds that ``make test`` runs.
+
+Testbench
+---------
+
+================= =================================================================
+component         behaviour and checks
+================= =================================================================
+stream source     queues beats or whole spectra, one beat a cycle, two in three
+                  cycles regularly or at random, or at a chosen random duty. Checks
+                  that ``s_axis_tready`` is high in every cycle out of reset. Every
+                  accepted beat is passed to the model.
+stream sink       ready always, random per cycle at a duty, low bursts of up to N
+                  cycles at an exact duty, or held low. Checks that an offered beat
+                  stays unchanged until taken, the drop flag only on a first beat,
+                  the error flag only with TLAST, and no spectrum longer than 1024
+                  beats.
+AXI4-Lite master  one read and one write outstanding, address and data together or
+                  in either order with a skew, random ``bready`` and ``rready``.
+                  Checks every response code and flags a response without a
+                  request.
+AXI4 memory       sparse byte memory on ``m_axi``. Random stalls on every channel, a
+                  mode that holds ``awready`` or ``arready`` low for N cycles, and
+                  error responses on chosen read addresses or write bursts. Checks
+                  that addresses and write data are held until accepted, bursts of at
+                  most 16 beats of 8 bytes that never cross 4 KB, INCR bursts, WLAST
+                  on exactly the last beat, ID 0 on reads and ID 1 on writes.
+irq monitor       level and rising edges of ``irq``.
+reset             holds ``rst_n`` low with all inputs idle, checks that every valid
+                  and ready output is low from the second reset cycle on, and records
+                  the readies of the first cycle after reset.
+weight ring       writes weight sets and descriptors in host memory, advances
+                  ``RING_TAIL``, and follows ``RING_HEAD``.
+================= =================================================================
+
+The harness API (``dv/tb/harness.h``) gives a test ``step``, ``reset``, blocking
+and non-blocking register access, host memory access with error and stall
+injection, source and sink control, and the model. A test is registered from
+any linked source file with ``QH_TEST(name, watchdog_cycles)``.
+
+Reference model
+---------------
+
+The model (``dv/model/qh_model.h``) takes the accepted input beats in order and
+keeps the framing state, the framing error counts by kind, the per-input clip
+counts, the spectra as ingest saw them (completed channels and whether the
+spectrum was aborted), the channel-to-slot table with its shadow, pending commit
+and slot generations, and the history of weight sets of every channel. Beams are
+computed as y_b = sum of conj(w_bi) x_i with the shift, round-half-up and
+saturation rule of the specification, and packed four beats to a channel. Weight
+sets and descriptors are converted to and from their host memory formats.
+
+Output check
+------------
+
+Every delivered spectrum is matched against the next spectrum ingest accepted.
+
+* A spectrum without the drop flag must be the next one. A spectrum with the flag
+  must be a later one, and every spectrum passed over is counted as dropped.
+* A whole spectrum has 1024 beats, TLAST on the last and no error flag. An aborted
+  spectrum has four beats for each channel it completed, and TLAST and the error
+  flag on its last beat. An aborted spectrum that completed no channel leaves
+  nothing.
+* Every channel is bit-exact against one weight set of its history. Around a
+  load either the old or the new set is accepted, but never a mix within a
+  channel and spectrum, never an older set after a newer one, never a set before
+  its load was issued, and never the old set in a spectrum that starts after
+  ``RING_HEAD`` passed the load (unless the channel is mapped, because the
+  projector may hold its lock). Which set each channel used is recorded.
+* A channel not loaded since reset outputs zero.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - checks
+     - measured target
+   * - model_arithmetic
+     - the model on hand-worked values: conjugation, rounding, saturation, beat packing, host formats, sample lanes
+     - arithmetic cases, 1
+   * - beam_random
+     - all 256 channels loaded with random weights and shifts, a quarter full scale with small shifts to saturate, random spectra at 2/3 random duty, bit-exact beams, clip and framing counters, weight groups counted, quiescent and shift table read windows
+     - spectra checked, 24
+   * - beam_unloaded_zero
+     - five channels loaded, every other channel zero under full-scale input at one beat a cycle
+     - unloaded channels at zero, 251
+   * - framing_errors
+     - beats before the first sos ignored, early sos mid channel, missing sos, skipped channel, channel change inside a channel, sos with a nonzero channel mid spectrum and at a start, an early sos before any channel completes, each counter by kind, TLAST and error on aborted spectra, FRAME_ERROR status
+     - aborted spectra delivered, 4
+   * - framing_random
+     - 100 random spectra at 2/3 random duty, most damaged by a cut, a lost or repeated beat, a wrong channel, a stray sos or a missing sos, stray beats between them, ready low in bursts of up to 3,000 cycles at 75% so that aborted and whole spectra are dropped and flagged
+     - aborted spectra checked, above 0
+   * - framing_early_sos_boundary
+     - early sos exactly after channels 1, 2, 37, 128 and 255 at one beat a cycle, and two aborts in a row
+     - aborted spectra delivered, 7
+   * - rate_random_ready
+     - 1,000 spectra at the nominal rate, ready 80% random per cycle
+     - drops, 0
+   * - rate_ready_bursts
+     - 1,000 spectra at the nominal rate, ready low in bursts of 1 to 700 cycles at 80% duty
+     - drops, 0
+   * - drop_long_stall
+     - output held low for 12 spectra: whole spectra dropped, the next flagged, counter and DROP interrupt, input and a weight load unaffected
+     - drops, as replayed from the admission rule over beamformer latencies of 4 to 40 cycles
+   * - drop_held_beat_fill
+     - back-to-back spectra at one beat a cycle with ready low after k beats of the first and for all of the second: k = 512 and 513 admit with the FIFO exactly full, k = 511 and 0 drop, TLAST never lost
+     - admission limit, 512 beats taken
+   * - weight_load_traffic
+     - loads of random channels, half on four hot channels, under traffic at 2/3 random duty with 90% ready and 30% stalls on every AXI4 channel, ring and weight sets above 4 GB, per channel atomic weights and shift, each channel ending on its newest set, weight groups counted
+     - loads landing under traffic, 100
+   * - weight_load_peak
+     - loads of random channels and shift table reads at one beat a cycle, 40 spectra back to back, per channel atomic weights and shift
+     - loads landing at peak input, 20
+   * - weight_reload_nulled
+     - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel
+     - spectra on the bank after the reload, 25
+   * - slot_table_boundary
+     - a commit in mid spectrum leaves the active table, generation and PENDING unchanged until the next sos, which applies it once; a move of one channel and a new channel remap both slots at one boundary
+     - commit boundaries, 1
+   * - slot_duplicate_reject
+     - a second channel on a slot is rejected and flagged without changing the shadow, the flag holds until cleared, a same-channel rewrite and a freed slot pass
+     - rejects, 1
+   * - reset_mid_traffic
+     - reset during spectra, weight loads and register reads with stalls on every port, every valid and ready low in reset, a beat and register read and write in the first cycle after reset accepted, weights unloaded, counters clear, ring off, then normal operation
+     -
+   * - ring_read_error
+     - a read error on a descriptor and one on weight data: the ring stops, RING_STATUS.ERROR, RING_ERROR interrupt and counter, RING_HEAD held, the channel keeps its old weights, a re-enable clears the error and runs again
+     - ring errors, 2
+
+Assumptions
+-----------
+
+Where the specification is silent, the testbench assumes the following.
+
+* A clip counter counts every sample of a well-framed beat that has a part equal
+  to -128 or 127, whether or not the spectrum is later aborted. Beats that ingest
+  discards are not counted.
+* While beats are discarded after a framing error, no further error is counted
+  until the next sos with channel 0.
+* ``CNT_SPECTRA_ABORTED`` counts aborted spectra that were delivered, and may also
+  count those that completed no channel and those that were dropped.
+* An aborted spectrum that completed no channel is not counted as dropped. The
+  drop flag on the next spectrum is accepted with or without it.
+* A beat with neither sos nor the expected channel where a spectrum should start
+  is one error, of either kind.
+* The last beat of a spectrum is delivered even if no further input follows.
+
+Covariance, export and solver
+-----------------------------
+
+Covariance model
+~~~~~~~~~~~~~~~~
+
+The covariance model (``dv/model/qh_model_cov.h``) works at spectrum
+granularity and is bit-exact. It keeps the spectrum counter and its restarts,
+the pending start and close marks of every slot, the tags of the capture half
+and of a finished half waiting for the ACM, and per slot the generation, the
+window's generation, the exact 64-bit sums R_ij = sum of x_i conj(x_j) over the
+528 upper-triangle entries in the specification's order, the snapshot and
+clipped-snapshot counts, the OR of entry magnitudes and the consecutive-failure
+count. Each close yields its outcome (unmapped, short, clipped, overrun or
+solved), the list of spectra it summed and its export record, built beat for
+beat in the host memory format.
+
+The bench (``dv/tb/cov_bench.h``) feeds the model from the accepted beats in
+stream order, together with every register write that affects the schedule or
+the table, and rejects a write that lands within eight cycles of a boundary
+because its order against the boundary is not defined. Whether a boundary found
+no free half is not visible from the ports, so where ACM overruns can occur the
+bench reads ``CNT_ACM_OVERRUN`` once per spectrum, 16 cycles after each
+boundary, and hands the model each spectrum's fate (captured, aborted or lost
+to an overrun). A poll that cannot be tied to one boundary fails the test.
+
+Every export record is assembled from the write bursts as they land, with the
+strobes of each beat. A record is matched to the model's latest close of its
+slot carried out at or before the spectrum in which its header address was
+accepted, and its header, all 528 entries and its status must equal the
+model's. The sequence number is only checked to be the same in header and
+status. In a truncated record only the beats written with strobes on are
+compared. At the end the export counters must equal the complete, truncated
+and missing records, and the outcome, ACM overrun and stale counters must equal
+the model's.
+
+The model has its own self-test (``dv/model/qh_model_cov_test.cpp``), built with
+g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts and
+overruns, aborts and overruns on a slot's start and close spectra, every other
+spectrum lost, remaps, unmapped slots, the clip and stale rules and an N_int
+restart, each window against a direct sum over the spectra it captured. Given
+the repository root and a folder, it also compares one window with the sums
+numpy computes from the generator's own file.
+
+Scenarios and reference projector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scenarios/qh_scenarios.py`` draws every input from a fixed seed (the
+scenario's seed times 1000 plus the test seed) and writes int8 sample files, a
+probe file, the quiescent weight set in host memory format and a JSON
+description into ``build/scenarios`` (``QH_SCENARIO_DIR`` overrides it). The
+tests run it themselves, so nothing is generated ahead of ``make test``.
+
+The array is a 4 by 8 grid at half-wavelength spacing. The eight beams point at
+u = -0.3, -0.1, 0.1, 0.3 and v = -0.2, 0.2, with conventional weights of
+magnitude 2047 (full scale) or 128 (small). Interferers are constant-modulus
+with a random phase in every spectrum. The noise power per element, quantization
+included, is set so that the interferers and five noise standard deviations fit
+in 120, which fixes the INR per element exactly.
+
+=========== ===========================================================================
+scenario    content
+=========== ===========================================================================
+cov         uniform samples in -100 to 100, 2% of snapshots with one part at -128 or
+            127, 1% all zero, one column per channel
+inr10/25/40 one interferer at (0.02, 0.58), 10, 25 or 40 dB INR per element
+onset       one interferer at 30 dB that switches on halfway through the window
+near_pair   30 dB at (0.02, 0.58) and 24 dB at (0.04, 0.595)
+four        the near pair, 20 dB at (-0.45, 0.62) and 35 dB at (0.72, 0.31)
+dead        one interferer at 30 dB with inputs 5, 17 and 30 at zero
+zero        every sample zero
+zero_then   one all-zero window, then the 30 dB interferer
+=========== ===========================================================================
+
+The interferer at (0.02, 0.58) sits in the near sidelobes (mean -16 dB over
+the beams). With N snapshots an ideal projector leaves about 1/(N INR M SL) of
+the quiescent interferer power, so at 10 dB INR and 4,096 snapshots an
+interferer in a -30 dB sidelobe cannot be suppressed by 40 dB even in double
+precision.
+
+``dv/ref/qh_projector.py evaluate`` builds R from the window's exact sums,
+takes Q from ``numpy.linalg.eigh`` with the specification's rank rule
+(sigma^2 = (trace - sum of the top d eigenvalues)/(32 - d), rank = eigenvalues
+above 0 and above alpha sigma^2), and projects the quiescent weights. It fits
+the effective weights of each beam to the delivered probe outputs by least
+squares, then prints per beam the look-direction gain of the solver and of the
+reference, and the interferer power after over before. The suppression target
+is read on the whole beam output, summed over the eight beams, and per-beam
+values are printed. ||Q^H w'|| is computed from the read-back projected weights
+scaled by their bank shifts against ||w|| scaled by the channel shift, with Q
+from the reference subspace. ``qh_ref_selftest.py`` runs the evaluation on an
+emulated 12-bit projector, which must pass, and on one with a damaged subspace,
+which must fail.
+
+Solver flow
+~~~~~~~~~~~
+
+A solver test loads the scenario's weights into channel 77 through the ring,
+maps it to slot 0, exports slot 0 on every close and streams the window. From
+the close on, output spectra are held. After the window, 60 more scenario
+spectra and then 64 probe spectra of uniform samples follow. Both projected
+banks and their shift words are read back, and exactly one must reproduce every
+probe output bit for bit. That bank is then added to the channel's weight
+history and the held spectra go through the output check, so every spectrum is
+bit-exact on the quiescent or the projected weights, switching once. The first
+spectrum whose output differs from the quiescent weights gives the distance from
+the boundary that ends the window to the first spectrum on new weights.
+
+Tests
+~~~~~
+
+Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
+to 6 million cycles. The others take about 1.2 to 3.2 million.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 60 10
+
+   * - test
+     - checks
+     - list
+   * - cov_stagger_1024
+     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters
+     - long
+   * - cov_stagger_1056
+     - the same with N_int 1056 (P = 33)
+     - long
+   * - cov_exact_peak
+     - four slots at one beat a cycle, four exact records
+     - short
+   * - cov_lost_marks
+     - 32 slots, an early sos on slot 3's start spectrum, ACM overruns on slot 3's close and slot 4's start (placed by one full-rate spectrum and each confirmed by the poll), a channel error on slot 4's close, records exact, 1021 snapshots in each of the two windows
+     - short
+   * - cov_peak_overrun
+     - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
+     - short
+   * - cov_export_stall
+     - write data ready 3% of cycles over slot 0's close gives a truncated record, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete
+     - short
+   * - cov_remap_short
+     - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact
+     - short
+   * - cov_stale_unmapped
+     - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
+     - long
+   * - solver_inr10, _inr25, _inr40
+     - one interferer, 4,096-spectrum window: -40 dB on the beam output, look gain within 0.5 dB of the reference, the invariant
+     - long
+   * - solver_four, solver_near_pair
+     - four interferers, and the near pair, on 4,096-spectrum windows
+     - long
+   * - solver_small_weights_4096
+     - inr25 with weights of magnitude 128
+     - long
+   * - solver_full_weights, solver_small_weights
+     - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed
+     - short
+   * - solver_onset
+     - interferer switching on mid-window
+     - short
+   * - solver_dead_elements
+     - three dead inputs
+     - short
+   * - solver_latency
+     - four interferers at the nominal rate, rank 4 and 8 iterations required, close to first spectrum on new weights measured against 40,000 cycles
+     - short
+   * - solver_zero_then_interferer
+     - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1
+     - short
+   * - solver_unloaded_channel
+     - slot on a channel never loaded: rank-0 commit, output zero in every spectrum from a random initial state
+     - short
+   * - solver_remap_at_commit
+     - a first run finds the commit boundary, the second moves slot 0 to channel 180 at that boundary: commit discarded, both channels on quiescent weights throughout
+     - short
+   * - solver_remap_in_flight
+     - the same move halfway through the solve
+     - short
+   * - solver_load_during_projection
+     - a reload of channel 77 in the spectrum before the commit: the load lands, and the projection comes from one set, never a mix
+     - short
+   * - solver_drops_pending
+     - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank
+     - short
+
+Assumptions
+~~~~~~~~~~~
+
+* Every boundary counts as one spectrum of the schedule, including spectra that
+  are aborted or lost to an overrun. The first boundary after ``CONTROL.ENABLE``
+  is set, or after ``N_INT`` changes, is spectrum 0.
+* At a boundary, a waiting half is handed over, and its carried marks stop being
+  pending, before the new capture takes the pending marks.
+* A close is exported when due whatever its outcome. The n-th close of a slot
+  since reset is due when n is a multiple of ``EXPORT_PERIOD`` (every close for
+  0 and 1).
+* A window's generation is the one on its start tag, and a remap that takes
+  effect before the close is carried out makes the window short. The remap test
+  also accepts a header carrying the generation at the close, and prints which.
+* Windows discarded by a restart raise the failure count of mapped slots.
+* The solver parameters are encoded as unsigned 8.8 for ``SOLVER_ALPHA`` and as
+  0.16 fractions for ``SOLVER_TOLERANCE`` and ``SOLVER_COLLAPSE``. The tests use
+  alpha 4, collapse 1/4096, tolerance 0, four columns and eight iterations.
+* Window close, for the latency target, is the boundary that ends the window's
+  last spectrum.

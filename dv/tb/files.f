@@ -1,0 +1,12 @@
+// testbench sources; the include paths follow the source directories that Verilator
+// records relative to its build directory, so they hold for any build folder
+-CFLAGS $(VM_USER_DIR:%=-I%)
+-CFLAGS $(VM_USER_DIR:%=-I%/sw)
+dv/tb/tb_main.cpp
+dv/tb/harness.cpp
+dv/tb/tests_beam.cpp
+dv/tb/cov_bench.cpp
+dv/tb/tests_cov.cpp
+dv/tb/tests_solver.cpp
+dv/model/qh_model_beam.cpp
+dv/model/qh_model_cov.cpp
