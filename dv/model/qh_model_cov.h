@@ -1,0 +1,210 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace qh_model {
+
+constexpr int kCovInputs = 32;
+constexpr int kCovSlots = 32;
+constexpr int kCovChannels = 256;
+constexpr int kTriEntries = 528;
+constexpr int kTriRows = 33;
+constexpr int kRecordBeats = 530;
+constexpr uint64_t kRecordStride = 8192;
+
+inline int tri_index(int i, int j) { return i * (65 - i) / 2 + (j - i); }
+
+struct Sample {
+  int8_t re = 0;
+  int8_t im = 0;
+};
+
+using Snapshot = std::array<Sample, kCovInputs>;
+
+struct Entry {
+  int64_t re = 0;
+  int64_t im = 0;
+  bool operator==(const Entry& other) const { return re == other.re && im == other.im; }
+};
+
+using Triangle = std::array<Entry, kTriEntries>;
+
+bool snapshot_clipped(const Snapshot& x);
+void accumulate(Triangle& sums, const Snapshot& x);
+
+enum class Outcome { solved, unmapped, short_window, clipped, overrun };
+
+const char* outcome_name(Outcome outcome);
+
+// what happened to the capture that would have begun at a boundary
+enum class Fate {
+  captured,
+  aborted,   // framing abort, half discarded
+  overrun    // no free half, nothing captured
+};
+
+struct Close {
+  int slot = 0;
+  unsigned generation = 0;          // at the window's start
+  unsigned slot_generation = 0;     // when the close was carried out
+  unsigned snapshots = 0;
+  unsigned clipped = 0;
+  uint32_t magnitude_or = 0;
+  Triangle sums{};
+  Outcome outcome = Outcome::solved;
+  int channel = -1;                // mapped channel when the close was carried out
+  uint64_t window_first = 0;       // schedule spectrum numbers of the window
+  uint64_t window_last = 0;
+  uint64_t last_boundary = 0;      // boundary that began the window's last spectrum
+  uint64_t handover_boundary = 0;  // boundary at which the carrying half reached the acm
+  unsigned close_number = 0;       // per slot, since the schedule was enabled
+  bool export_due = false;
+  std::vector<uint64_t> spectra;   // absolute boundaries whose snapshots were summed
+};
+
+struct Counters {
+  uint64_t solved = 0;
+  uint64_t unmapped = 0;
+  uint64_t short_window = 0;
+  uint64_t clipped = 0;
+  uint64_t overrun = 0;
+  uint64_t acm_overrun = 0;
+  uint64_t aborted = 0;
+  uint64_t stale_events = 0;
+};
+
+// export record as it lands in host memory
+struct Record {
+  std::array<uint64_t, kRecordBeats> beats{};
+};
+
+uint64_t record_header(const Close& close, unsigned sequence);
+uint64_t record_entry(const Entry& entry);
+uint64_t record_status(bool complete, bool truncated, unsigned sequence);
+Record expected_record(const Close& close, unsigned sequence);
+
+class CovModel {
+ public:
+  CovModel();
+
+  // host writes, each taking effect at the next boundary
+  void write_nint(unsigned nint);
+  void write_enable(bool enable);
+  bool write_shadow(int channel, int slot);  // slot -1 unmaps; false if rejected
+  void commit_shadow();
+  void write_clip_limit(unsigned limit) { clip_limit_ = limit; }
+  void write_stale_limit(unsigned limit) { stale_limit_ = limit; }
+  void write_export(uint32_t slot_mask, unsigned period) {
+    export_mask_ = slot_mask;
+    export_period_ = period;
+  }
+  void set_solver_busy(bool busy) { solver_busy_ = busy; }
+
+  // stream events: boundary, the snapshots of mapped channels, then the fate
+  void boundary();
+  void snapshot(int slot, const Snapshot& x);
+  void end_spectrum(Fate fate);
+
+  int slot_of_channel(int channel) const { return active_table_[channel]; }
+  int channel_of_slot(int slot) const { return slot_channel_[slot]; }
+  unsigned generation(int slot) const { return slots_[slot].generation; }
+  unsigned failure_count(int slot) const { return slots_[slot].failures; }
+  uint64_t boundaries() const { return boundary_count_; }
+  uint64_t schedule_spectrum() const { return schedule_spectrum_; }
+  bool running() const { return running_; }
+  unsigned nint() const { return nint_; }
+  const Counters& counters() const { return counters_; }
+
+  // closes carried out so far, in order, not yet taken
+  std::deque<Close>& closes() { return closes_; }
+  const std::vector<Close>& history() const { return history_; }
+
+ private:
+  struct Tag {
+    bool valid = false;
+    bool clipped = false;
+    bool start = false;
+    bool close = false;
+    unsigned generation = 0;
+  };
+
+  struct Half {
+    uint64_t boundary = 0;
+    std::array<Tag, kCovSlots> tags{};
+    std::array<Snapshot, kCovSlots> data{};
+    uint32_t carried_start = 0;
+    uint32_t carried_close = 0;
+    std::array<uint64_t, kCovSlots> close_spectrum{};
+    std::array<uint64_t, kCovSlots> close_boundary{};
+  };
+
+  struct SlotState {
+    unsigned generation = 0;
+    unsigned failures = 0;
+    bool open = false;
+    unsigned window_generation = 0;
+    Triangle sums{};
+    unsigned snapshots = 0;
+    unsigned clipped = 0;
+    uint32_t magnitude_or = 0;
+    std::vector<uint64_t> spectra;
+    unsigned close_number = 0;
+
+    // schedule side
+    bool schedule_open = false;
+    uint64_t close_spectrum = 0;  // pending close mark
+    uint64_t close_boundary = 0;
+  };
+
+  void apply_table();
+  void restart_schedule();
+  void set_marks();
+  void hand_over(Half& half);
+  void carry_out_close(int slot, const Half& half);
+  void start_window(int slot, const Half& half);
+  void add_snapshot(int slot, const Half& half);
+  void count_failure(int slot);
+
+  unsigned nint_ = 1024;
+  unsigned nint_written_ = 1024;
+  bool nint_change_ = false;
+  bool enable_written_ = false;
+  bool enable_rise_ = false;
+  bool running_ = false;
+  uint64_t schedule_spectrum_ = 0;
+  uint64_t boundary_count_ = 0;
+  bool in_spectrum_ = false;
+
+  unsigned clip_limit_ = 0xffffffffu;
+  unsigned stale_limit_ = 0;
+  uint32_t export_mask_ = 0;
+  unsigned export_period_ = 0;
+  bool solver_busy_ = false;
+
+  std::array<int, kCovChannels> shadow_table_;
+  std::array<int, kCovChannels> active_table_;
+  std::array<int, kCovSlots> slot_channel_;
+  bool commit_requested_ = false;
+
+  std::array<SlotState, kCovSlots> slots_{};
+  uint32_t pending_start_ = 0;
+  uint32_t pending_close_ = 0;
+
+  Half capture_{};
+  std::optional<Half> waiting_;
+  Counters counters_{};
+  std::deque<Close> closes_;
+  std::vector<Close> history_;
+};
+
+// plain sum of the snapshots of one window over the spectra it captured, for cross-checks
+Triangle direct_sum(const std::vector<const Snapshot*>& snapshots);
+
+std::string describe(const Close& close);
+
+}  // namespace qh_model

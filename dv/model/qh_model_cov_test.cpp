@@ -1,0 +1,368 @@
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <string>
+#include <cstdint>
+#include <vector>
+
+#include "qh_model_cov.h"
+
+using namespace qh_model;
+
+namespace {
+
+int failures = 0;
+
+#define CHECK(condition, ...)                                   \
+  do {                                                          \
+    if (!(condition)) {                                         \
+      ++failures;                                               \
+      std::printf("  FAIL %s:%d: ", __FILE__, __LINE__);       \
+      std::printf(__VA_ARGS__);                                 \
+      std::printf("\n");                                        \
+    }                                                           \
+  } while (0)
+
+struct Random {
+  uint64_t state;
+  explicit Random(uint64_t seed) : state(seed * 0x9e3779b97f4a7c15ull + 1) {}
+  uint64_t next() {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  }
+  int below(int n) { return int(next() % uint64_t(n)); }
+};
+
+Snapshot random_snapshot(Random& random) {
+  Snapshot x;
+  for (Sample& sample : x) {
+    sample.re = int8_t(random.next());
+    sample.im = int8_t(random.next());
+  }
+  return x;
+}
+
+// drives the model and keeps every snapshot for the brute-force sums
+struct Bench {
+  CovModel model;
+  Random random;
+  std::vector<std::array<Snapshot, kCovSlots>> data;      // per boundary
+  std::vector<std::array<int, kCovSlots>> mapping;        // per boundary
+  std::vector<Fate> fates;
+  std::vector<Close> closes;
+
+  explicit Bench(uint64_t seed) : random(seed) {}
+
+  void map_slots(int count, int first_channel = 0) {
+    for (int slot = 0; slot < count; ++slot) model.write_shadow(first_channel + slot * 7 % 256, slot);
+    model.commit_shadow();
+  }
+
+  void spectrum(Fate fate) {
+    model.boundary();
+    std::array<Snapshot, kCovSlots> snapshots{};
+    std::array<int, kCovSlots> channels{};
+    for (int slot = 0; slot < kCovSlots; ++slot) {
+      channels[slot] = model.channel_of_slot(slot);
+      if (channels[slot] < 0) continue;
+      snapshots[slot] = random_snapshot(random);
+      model.snapshot(slot, snapshots[slot]);
+    }
+    data.push_back(snapshots);
+    mapping.push_back(channels);
+    fates.push_back(fate);
+    model.end_spectrum(fate);
+    while (!model.closes().empty()) {
+      closes.push_back(model.closes().front());
+      model.closes().pop_front();
+    }
+  }
+
+  // the window's sum by definition: every captured spectrum of the window in which the slot was mapped
+  Triangle expected(const Close& close, unsigned* snapshots) const {
+    std::vector<const Snapshot*> list;
+    const uint64_t last = close.last_boundary;
+    const uint64_t first = last - (close.window_last - close.window_first);
+    for (uint64_t b = first; b <= last; ++b) {
+      if (fates[b] != Fate::captured || mapping[b][close.slot] < 0) continue;
+      list.push_back(&data[b][close.slot]);
+    }
+    *snapshots = unsigned(list.size());
+    return direct_sum(list);
+  }
+
+  void check_sums(const char* name) {
+    int checked = 0;
+    for (const Close& close : closes) {
+      unsigned count = 0;
+      const Triangle sums = expected(close, &count);
+      CHECK(close.sums == sums, "%s: %s sums differ from the direct sum", name, describe(close).c_str());
+      CHECK(close.snapshots == count, "%s: slot %d snapshots %u, direct %u", name, close.slot, close.snapshots,
+            count);
+      ++checked;
+    }
+    std::printf("  %s: %d closes, sums exact against direct sums\n", name, checked);
+  }
+};
+
+void test_stagger(unsigned nint) {
+  std::printf("stagger, N_int %u\n", nint);
+  Bench bench(nint);
+  bench.model.write_nint(nint);
+  bench.model.write_enable(true);
+  bench.map_slots(32);
+  const unsigned period = nint / 32;
+  const unsigned spectra = 31 * period + 2 * nint + 2;
+  for (unsigned n = 0; n < spectra; ++n) bench.spectrum(Fate::captured);
+
+  // one close every P spectra, in slot order, carried out one boundary after its last spectrum
+  unsigned index = 0;
+  for (const Close& close : bench.closes) {
+    const uint64_t last = uint64_t(index) * period + nint - 1;
+    CHECK(close.slot == int(index % 32), "close %u is slot %d", index, close.slot);
+    CHECK(close.window_last == last, "close %u window ends %llu, expected %llu", index,
+          (unsigned long long)close.window_last, (unsigned long long)last);
+    CHECK(close.handover_boundary == last + 1, "close %u carried out at boundary %llu", index,
+          (unsigned long long)close.handover_boundary);
+    CHECK(close.snapshots == nint, "close %u took %u snapshots", index, close.snapshots);
+    CHECK(close.outcome == Outcome::solved, "close %u %s", index, outcome_name(close.outcome));
+    CHECK(close.generation == 1, "close %u generation %u", index, close.generation);
+    ++index;
+  }
+  CHECK(index == (spectra - 1 - nint) / period + 1, "%u closes", index);
+  bench.check_sums("stagger");
+}
+
+void test_lost_spectra(uint64_t seed) {
+  std::printf("random aborts and overruns, seed %llu\n", (unsigned long long)seed);
+  Bench bench(seed);
+  bench.model.write_nint(1024);
+  bench.model.write_enable(true);
+  bench.map_slots(32);
+  bool waiting = false;
+  for (unsigned n = 0; n < 1024 + 31 * 32 + 1024 + 8; ++n) {
+    const int roll = bench.random.below(100);
+    Fate fate = Fate::captured;
+    if (roll < 10) fate = Fate::aborted;
+    else if (roll < 40 && waiting) fate = Fate::overrun;
+    waiting = fate == Fate::captured || (fate == Fate::overrun && waiting);
+    bench.spectrum(fate);
+  }
+  CHECK(bench.closes.size() >= 33, "%zu closes", bench.closes.size());
+  bench.check_sums("lost spectra");
+  for (const Close& close : bench.closes) {
+    CHECK(close.snapshots < 1024, "slot %d window lost nothing", close.slot);
+  }
+}
+
+// abort or overrun placed exactly on slot 3's start and close spectra
+void test_lost_marks(Fate fate) {
+  const char* name = fate == Fate::aborted ? "aborts" : "overruns";
+  std::printf("%s on the start and close spectra of slot 3\n", name);
+  Bench bench(fate == Fate::aborted ? 3 : 4);
+  bench.model.write_nint(1024);
+  bench.model.write_enable(true);
+  bench.map_slots(32);
+  const uint64_t start = 3 * 32, close = 3 * 32 + 1023, second_close = close + 1024;
+  for (uint64_t n = 0; n <= second_close + 4; ++n) {
+    const bool hit = n == start || n == close || n == close + 1 || n == second_close;
+    bench.spectrum(hit ? fate : Fate::captured);
+  }
+  bench.check_sums(name);
+  int slot3 = 0;
+  for (const Close& c : bench.closes) {
+    if (c.slot != 3) continue;
+    CHECK(c.snapshots == 1024 - 2, "slot 3 close %d took %u snapshots", slot3, c.snapshots);
+    CHECK(c.outcome == Outcome::solved, "slot 3 close %d %s", slot3, outcome_name(c.outcome));
+    ++slot3;
+  }
+  CHECK(slot3 == 2, "slot 3 closed %d times", slot3);
+  if (fate == Fate::overrun) CHECK(bench.model.counters().acm_overrun == 4, "acm overruns %llu",
+                                   (unsigned long long)bench.model.counters().acm_overrun);
+}
+
+// one beat a cycle loses every other spectrum but never a mark
+void test_alternate_overruns() {
+  std::printf("every other spectrum lost to overrun\n");
+  Bench bench(11);
+  bench.model.write_nint(1024);
+  bench.model.write_enable(true);
+  bench.map_slots(32);
+  for (unsigned n = 0; n < 1024 + 3 * 32 + 4; ++n) bench.spectrum(n % 2 == 0 || n < 2 ? Fate::captured : Fate::overrun);
+  bench.check_sums("alternate");
+  for (const Close& close : bench.closes) CHECK(close.snapshots > 500 && close.snapshots < 520, "slot %d took %u",
+                                                close.slot, close.snapshots);
+}
+
+void test_remap_and_policies() {
+  std::printf("remap, unmapped slots, clip limit and stale limit\n");
+  Bench bench(21);
+  bench.model.write_nint(1024);
+  bench.model.write_stale_limit(3);
+  bench.model.write_clip_limit(0xffff);
+  bench.model.write_enable(true);
+  bench.map_slots(8);
+  const unsigned spectra = 31 * 32 + 4 * 1024;
+  for (unsigned n = 0; n < spectra; ++n) {
+    // move slot 2 to a new channel in the middle of its second window
+    if (n == 2 * 32 + 1024 + 500) {
+      bench.model.write_shadow(2 * 7, -1);
+      CHECK(bench.model.write_shadow(200, 2), "move rejected");
+      CHECK(!bench.model.write_shadow(201, 2), "second channel on slot 2 accepted");
+      bench.model.commit_shadow();
+    }
+    bench.spectrum(Fate::captured);
+  }
+  bench.check_sums("remap");
+  const Counters& counters = bench.model.counters();
+  CHECK(counters.stale_events == 0, "%llu stale events", (unsigned long long)counters.stale_events);
+  CHECK(counters.short_window == 1, "%llu short windows", (unsigned long long)counters.short_window);
+  unsigned unmapped_closes = 0;
+  for (const Close& close : bench.closes) unmapped_closes += close.slot >= 8;
+  CHECK(counters.unmapped == unmapped_closes && unmapped_closes >= 24 * 3, "unmapped %llu of %u",
+        (unsigned long long)counters.unmapped, unmapped_closes);
+  for (const Close& close : bench.closes) {
+    if (close.slot >= 8) CHECK(close.outcome == Outcome::unmapped && close.snapshots == 0, "slot %d %s",
+                               close.slot, outcome_name(close.outcome));
+    if (close.slot == 2 && close.window_first == 2 * 32 + 1024) {
+      CHECK(close.outcome == Outcome::short_window, "remapped window %s", outcome_name(close.outcome));
+      CHECK(close.channel == 200 && close.snapshots == 1024, "remapped window channel %d snapshots %u",
+            close.channel, close.snapshots);
+    }
+  }
+  for (int slot = 0; slot < 32; ++slot) CHECK(bench.model.failure_count(slot) == 0, "slot %d failures %u", slot,
+                                             bench.model.failure_count(slot));
+
+  // the stale rule on a mapped slot whose windows keep clipping
+  Bench clip(22);
+  clip.model.write_nint(1024);
+  clip.model.write_stale_limit(3);
+  clip.model.write_clip_limit(10);
+  clip.model.write_enable(true);
+  clip.map_slots(1);
+  for (unsigned n = 0; n < 4 * 1024; ++n) clip.spectrum(Fate::captured);
+  CHECK(clip.model.counters().clipped == 3, "clipped outcomes %llu", (unsigned long long)clip.model.counters().clipped);
+  CHECK(clip.model.counters().stale_events == 1, "stale events %llu",
+        (unsigned long long)clip.model.counters().stale_events);
+}
+
+void test_restart() {
+  std::printf("N_int change restarts the schedule\n");
+  Bench bench(31);
+  bench.model.write_nint(1024);
+  bench.model.write_enable(true);
+  bench.map_slots(32);
+  for (unsigned n = 0; n < 1500; ++n) bench.spectrum(Fate::captured);
+  const size_t before = bench.closes.size();
+  bench.model.write_nint(2048);
+  for (unsigned n = 0; n < 2048 + 64 + 1; ++n) bench.spectrum(Fate::captured);
+  CHECK(before == 15, "%zu closes before the change", before);
+  CHECK(bench.model.counters().short_window == 32, "%llu short after restart",
+        (unsigned long long)bench.model.counters().short_window);
+  CHECK(bench.closes.size() == before + 2, "%zu closes after the change", bench.closes.size() - before);
+  for (size_t k = before; k < bench.closes.size(); ++k) {
+    CHECK(bench.closes[k].slot == int(k - before), "close %zu slot %d", k, bench.closes[k].slot);
+    CHECK(bench.closes[k].snapshots == 2048, "close %zu snapshots %u", k, bench.closes[k].snapshots);
+  }
+  bench.check_sums("restart");
+}
+
+void test_record() {
+  std::printf("record format\n");
+  Close close;
+  close.slot = 31;
+  close.generation = 0xa5;
+  close.snapshots = 16384;
+  close.clipped = 0x7fff;
+  close.sums[0] = {INT32_MAX, 0};
+  close.sums[1] = {-1, INT32_MIN};
+  const Record record = expected_record(close, 0xbeef);
+  CHECK(record.beats[0] == 0xbeef7fff4000a51full, "header %016llx", (unsigned long long)record.beats[0]);
+  CHECK(record.beats[1] == 0x000000007fffffffull, "entry 0 %016llx", (unsigned long long)record.beats[1]);
+  CHECK(record.beats[2] == 0x80000000ffffffffull, "entry 1 %016llx", (unsigned long long)record.beats[2]);
+  CHECK(record.beats[529] == 0xbeef000000000001ull, "status %016llx", (unsigned long long)record.beats[529]);
+  CHECK(tri_index(0, 31) == 31 && tri_index(1, 1) == 32 && tri_index(31, 31) == 527, "triangle index");
+
+  // full-scale samples give the largest products, and the diagonal has no imaginary part
+  Snapshot x;
+  for (Sample& s : x) s = {-128, -128};
+  Triangle sums{};
+  accumulate(sums, x);
+  CHECK(sums[0].re == 32768 && sums[0].im == 0, "diagonal %lld %lld", (long long)sums[0].re, (long long)sums[0].im);
+  x[1] = {127, -128};
+  Triangle one{};
+  accumulate(one, x);
+  CHECK(one[1].re == -128 * 127 + 128 * 128 && one[1].im == -128 * 127 - 128 * 128, "entry (0,1) %lld %lld",
+        (long long)one[1].re, (long long)one[1].im);
+}
+
+// the same window summed by numpy from the generator's own file, when a scripts folder is given
+void test_against_numpy(const std::string& root, const std::string& folder) {
+  std::printf("model sums against numpy\n");
+  const std::string samples = folder + "/numpy_cross.samples", triangle = folder + "/numpy_cross.tri";
+  const std::string generate = "python3 " + root + "/dv/scenarios/qh_scenarios.py cov --seed 5 --spectra 1100 "
+                               "--channels 3 --out " + folder + " --name numpy_cross > /dev/null";
+  const std::string reference = "python3 " + root + "/dv/ref/qh_projector.py triangle --samples " + samples +
+                                " --channels 3 --channel 1 --first 32 --count 1024 --out " + triangle;
+  if (std::system(generate.c_str()) || std::system(reference.c_str())) {
+    ++failures;
+    std::printf("  FAIL could not run the python generator or reference\n");
+    return;
+  }
+  std::FILE* in = std::fopen(samples.c_str(), "rb");
+  std::vector<int8_t> bytes(1100 * 3 * 64);
+  const size_t got = in ? std::fread(bytes.data(), 1, bytes.size(), in) : 0;
+  if (in) std::fclose(in);
+  std::vector<int64_t> sums(2 * kTriEntries);
+  in = std::fopen(triangle.c_str(), "rb");
+  const size_t entries = in ? std::fread(sums.data(), 8, sums.size(), in) : 0;
+  if (in) std::fclose(in);
+  CHECK(got == bytes.size() && entries == sums.size(), "short files");
+
+  // column 1 on slot 1, whose first window is spectra 32 to 1055
+  CovModel model;
+  model.write_nint(1024);
+  model.write_enable(true);
+  model.write_shadow(9, 1);
+  model.commit_shadow();
+  for (unsigned n = 0; n < 1058; ++n) {
+    model.boundary();
+    Snapshot x;
+    for (int i = 0; i < kCovInputs; ++i) x[i] = {bytes[(n * 3 + 1) * 64 + 2 * i], bytes[(n * 3 + 1) * 64 + 2 * i + 1]};
+    model.snapshot(1, x);
+    model.end_spectrum(Fate::captured);
+  }
+  bool found = false;
+  for (const Close& close : model.history()) {
+    if (close.slot != 1) continue;
+    found = true;
+    int wrong = 0;
+    for (int n = 0; n < kTriEntries; ++n) wrong += close.sums[n].re != sums[2 * n] || close.sums[n].im != sums[2 * n + 1];
+    CHECK(wrong == 0, "%d of 528 entries differ from numpy", wrong);
+    std::printf("  slot 1 window %llu..%llu: %d entries differ from numpy\n", (unsigned long long)close.window_first,
+                (unsigned long long)close.window_last, wrong);
+  }
+  CHECK(found, "slot 1 never closed");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  test_record();
+  test_stagger(1024);
+  test_stagger(1056);
+  test_lost_spectra(1);
+  test_lost_spectra(2);
+  test_lost_marks(Fate::aborted);
+  test_lost_marks(Fate::overrun);
+  test_alternate_overruns();
+  test_remap_and_policies();
+  test_restart();
+  if (argc == 3) test_against_numpy(argv[1], argv[2]);
+  std::printf(failures ? "qh_model_cov_test: FAIL (%d)\n" : "qh_model_cov_test: PASS\n", failures);
+  return failures ? 1 : 0;
+}

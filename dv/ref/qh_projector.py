@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scenarios"))
+import qh_array  # noqa: E402
+
+RECORD_BEATS = 530
+TRI_ENTRIES = 528
+SUPPRESSION_TARGET_DB = -40.0
+LOOK_GAIN_TOLERANCE_DB = 0.5
+INVARIANT_LIMIT = 2.0**-10
+
+
+def tri_pairs():
+    return [(i, j) for i in range(32) for j in range(i, 32)]
+
+
+def exact_triangle(samples):
+    # R_ij = sum of x_i conj(x_j) over snapshots [n][32][2], int64 parts
+    s = samples.astype(np.int64)
+    re, im = s[..., 0], s[..., 1]
+    i, j = np.triu_indices(32)
+    real = (re[:, i] * re[:, j] + im[:, i] * im[:, j]).sum(axis=0)
+    imag = (im[:, i] * re[:, j] - re[:, i] * im[:, j]).sum(axis=0)
+    return real, imag
+
+
+def hermitian(real, imag):
+    r = np.zeros((32, 32), dtype=complex)
+    i, j = np.triu_indices(32)
+    r[i, j] = real + 1j * imag
+    r[j, i] = real - 1j * imag
+    return r
+
+
+def read_record(path):
+    beats = np.fromfile(path, dtype="<u8")
+    assert beats.size == RECORD_BEATS, f"{path}: {beats.size} beats"
+    header = int(beats[0])
+    entries = beats[1:1 + TRI_ENTRIES]
+    real = (entries & 0xFFFFFFFF).astype(np.uint32).view(np.int32).astype(np.int64)
+    imag = (entries >> np.uint64(32)).astype(np.uint32).view(np.int32).astype(np.int64)
+    fields = dict(slot=header & 0x1F, generation=(header >> 8) & 0xFF, snapshots=(header >> 16) & 0x7FFF,
+                  clipped=(header >> 32) & 0x7FFF, sequence=header >> 48)
+    return fields, real, imag
+
+
+def projector(r, columns, alpha):
+    # top eigenvectors kept by the rank rule, Q is [32][rank]
+    values, vectors = np.linalg.eigh(r)
+    order = np.argsort(values)[::-1]
+    values, vectors = values[order], vectors[:, order]
+    top = values[:columns]
+    noise = max((np.trace(r).real - top.sum()) / (32 - columns), 0.0)
+    keep = [k for k in range(columns) if top[k] > 0 and top[k] > alpha * noise]
+    return vectors[:, keep], values, noise
+
+
+def project(w, q):
+    return w - (q @ (q.conj().T @ w.T)).T
+
+
+def live(meta):
+    mask = np.ones(32)
+    mask[meta.get("dead", [])] = 0.0
+    return mask
+
+
+def load_scenario(folder, stem):
+    with open(os.path.join(folder, stem + ".json")) as source:
+        meta = json.load(source)
+    raw = np.fromfile(os.path.join(folder, stem + ".weights"), dtype="<u4")
+    w = qh_array.parse_weight_words(raw[:256])
+    shifts = np.array(qh_array.unpack_shifts(raw[256]))
+    return meta, w, shifts
+
+
+def probe_weights(folder, stem, output_path):
+    # effective weights of each beam, fitted to the delivered probe outputs
+    x = np.fromfile(os.path.join(folder, stem + ".probe"), dtype=np.int8).reshape(-1, 32, 2).astype(float)
+    x = x[..., 0] + 1j * x[..., 1]
+    beats = np.fromfile(output_path, dtype="<u8").reshape(-1, 4)
+    count = min(len(beats), len(x))
+    x, beats = x[:count], beats[:count]
+    y = np.zeros((count, 8), dtype=complex)
+    for m in range(4):
+        for half in range(2):
+            word = (beats[:, m] >> np.uint64(32 * half)) & np.uint64(0xFFFFFFFF)
+            re = (word & np.uint64(0xFFFF)).astype(np.uint16).view(np.int16).astype(float)
+            im = (word >> np.uint64(16)).astype(np.uint16).view(np.int16).astype(float)
+            y[:, 2 * m + half] = re + 1j * im
+    saturated = int(np.count_nonzero((np.abs(y.real) >= 32767) | (np.abs(y.imag) >= 32767)))
+    g, *_ = np.linalg.lstsq(x, y, rcond=None)
+    residual = np.abs(x @ g - y).max()
+    return g.conj().T, residual, saturated, count
+
+
+def db(ratio):
+    return 10.0 * np.log10(max(ratio, 1e-30))
+
+
+def weight_file(path):
+    raw = np.fromfile(path, dtype="<u4")
+    return qh_array.parse_weight_words(raw[:256]), np.array(qh_array.unpack_shifts(raw[256]))
+
+
+def evaluate(args):
+    meta, w, shifts = load_scenario(args.dir, args.stem)
+    header, real, imag = read_record(args.record)
+    r = hermitian(real, imag)
+    q, values, noise = projector(r, args.columns, args.alpha)
+    rank = q.shape[1]
+    candidates = [("scenario weights", w, shifts)]
+    if args.weights_alt:
+        candidates.append(("reloaded weights", *weight_file(args.weights_alt)))
+    w_eff = w / (2.0 ** shifts)[:, None]
+    reference = project(w_eff, q)
+    looks = [live(meta) * qh_array.steering(u, v) for u, v in meta["looks"]]
+    sources = [live(meta) * qh_array.steering(s["u"], s["v"]) for s in meta["interferers"]]
+    ok = True
+
+    print(f"{args.stem}: window of {header['snapshots']} snapshots, clipped {header['clipped']}, "
+          f"eigenvalues {np.array2string(values[:6] / max(noise, 1e-30), precision=1)} x noise {noise:.3g}, "
+          f"reference rank {rank}")
+    if args.rank is not None:
+        print(f"  solver rank {args.rank}, reference {rank}")
+
+    measured = None
+    if args.probe_out:
+        measured, residual, saturated, count = probe_weights(args.dir, args.stem, args.probe_out)
+        print(f"  fitted {count} probe spectra: largest residual {residual:.2f} LSB, {saturated} saturated parts")
+        if residual > 2.0 or saturated:
+            print("  FAIL probe outputs are not one linear map (mixed banks or saturation)")
+            ok = False
+
+    if args.readback:
+        projected, bank_shifts = weight_file(args.readback)
+        readback = projected / (2.0 ** bank_shifts)[:, None]
+
+        # the quiescent set whose projection the read-back weights are
+        errors = []
+        for label, cw, cs in candidates:
+            ref = project(cw / (2.0 ** cs)[:, None], q)
+            errors.append(max(np.linalg.norm(readback[b] - ref[b]) / max(np.linalg.norm(ref[b]), 1e-30)
+                              for b in range(8)))
+        best = int(np.argmin(errors))
+        if len(candidates) > 1:
+            print(f"  projection matches the {candidates[best][0]} (relative error "
+                  f"{', '.join(f'{e:.2e}' for e in errors)})")
+            if errors[best] > 0.05:
+                print("  FAIL projected weights match neither quiescent set")
+                ok = False
+        w, shifts = candidates[best][1], candidates[best][2]
+        w_eff = w / (2.0 ** shifts)[:, None]
+        reference = project(w_eff, q)
+        worst = 0.0
+        for b in range(8):
+            ratio = np.linalg.norm(q.conj().T @ readback[b]) / np.linalg.norm(w_eff[b])
+            worst = max(worst, ratio)
+        verdict = "pass" if worst < INVARIANT_LIMIT else "FAIL"
+        print(f"  ||Q^H w'|| / ||w|| worst beam {worst:.3e} (2^{np.log2(max(worst, 1e-30)):.1f}), "
+              f"limit 2^-10: {verdict}")
+        print(f"  bank shifts {bank_shifts.tolist()}, quiescent shifts {shifts.tolist()}")
+        ok &= worst < INVARIANT_LIMIT
+        if measured is not None:
+            mismatch = np.abs(measured - readback).max() / np.abs(readback).max()
+            print(f"  readback against fitted weights: largest relative difference {mismatch:.2e}")
+            if mismatch > 1e-3:
+                print("  FAIL delivered beams do not use the read-back projected weights")
+                ok = False
+        if measured is None:
+            measured = readback
+
+    if measured is None:
+        print("  no solver result to check")
+        return 1
+
+    print("  beam  look gain dB   ref    diff | interferer power after/before dB, solver (ref)")
+    for b in range(8):
+        quiet = abs(np.vdot(w_eff[b], looks[b]))
+        gain = 20 * np.log10(abs(np.vdot(measured[b], looks[b])) / quiet)
+        gain_ref = 20 * np.log10(abs(np.vdot(reference[b], looks[b])) / quiet)
+        cells = []
+        for a in sources:
+            before = abs(np.vdot(w_eff[b], a)) ** 2
+            cells.append(f"{db(abs(np.vdot(measured[b], a)) ** 2 / before):7.1f} ({db(abs(np.vdot(reference[b], a)) ** 2 / before):6.1f})")
+        diff = gain - gain_ref
+        flag = "" if abs(diff) <= LOOK_GAIN_TOLERANCE_DB else "  FAIL"
+        ok &= abs(diff) <= LOOK_GAIN_TOLERANCE_DB
+        print(f"  {b:4d} {gain:9.2f} {gain_ref:8.2f} {diff:7.2f} | {' '.join(cells)}{flag}")
+
+    # the target is read on the whole beam output, all eight beams together
+    for k, a in enumerate(sources):
+        if k < args.nulled_sources or args.nulled_sources < 0:
+            before = sum(abs(np.vdot(w_eff[b], a)) ** 2 for b in range(8))
+            after = sum(abs(np.vdot(measured[b], a)) ** 2 for b in range(8))
+            after_ref = sum(abs(np.vdot(reference[b], a)) ** 2 for b in range(8))
+            met = db(after / before) <= SUPPRESSION_TARGET_DB
+            verdict = ("pass" if met else "FAIL") if not args.no_target else ("met" if met else "not met, not held")
+            s = meta["interferers"][k]
+            print(f"  interferer {k} at ({s['u']}, {s['v']}), {s['inr_db']} dB INR: {db(after / before):.1f} dB "
+                  f"(reference {db(after_ref / before):.1f} dB), target {SUPPRESSION_TARGET_DB:.0f} dB: {verdict}")
+            ok &= met or args.no_target
+    if args.expect_rank is not None and rank != args.expect_rank:
+        print(f"  FAIL reference rank {rank}, scenario expects {args.expect_rank}")
+        ok = False
+    print(f"  {args.stem}: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+def reference_only(args):
+    # reference projector on a scenario window, without a simulation
+    meta, w, shifts = load_scenario(args.dir, args.stem)
+    samples = np.fromfile(os.path.join(args.dir, args.stem + ".samples"), dtype=np.int8).reshape(-1, 32, 2)
+    first = meta["zero_spectra"] + args.window * meta["nint"]
+    real, imag = exact_triangle(samples[first:first + meta["nint"]])
+    r = hermitian(real, imag)
+    q, values, noise = projector(r, args.columns, args.alpha)
+    w_eff = w / (2.0 ** shifts)[:, None]
+    reference = project(w_eff, q)
+    print(f"{args.stem} window {args.window}: rank {q.shape[1]}, "
+          f"eigenvalues/noise {np.array2string(values[:6] / max(noise, 1e-30), precision=1)}")
+    for k, s in enumerate(meta["interferers"]):
+        a = live(meta) * qh_array.steering(s["u"], s["v"])
+        before = sum(abs(np.vdot(w_eff[b], a)) ** 2 for b in range(8))
+        after = sum(abs(np.vdot(reference[b], a)) ** 2 for b in range(8))
+        worst = max(db(abs(np.vdot(reference[b], a)) ** 2 / abs(np.vdot(w_eff[b], a)) ** 2) for b in range(8))
+        print(f"  interferer {k} {s['inr_db']} dB: all beams {db(after / before):.1f} dB, worst beam {worst:.1f} dB")
+    gains = [20 * np.log10(abs(np.vdot(reference[b], a)) / abs(np.vdot(w_eff[b], a)))
+             for b, a in enumerate(live(meta) * qh_array.steering(u, v) for u, v in meta["looks"])]
+    print(f"  look gains dB {np.round(gains, 2).tolist()}")
+    return 0
+
+
+def write_triangle(args):
+    samples = np.fromfile(args.samples, dtype=np.int8).reshape(-1, args.channels, 32, 2)
+    picked = samples[args.first:args.first + args.count, args.channel]
+    real, imag = exact_triangle(picked)
+    np.stack([real, imag], axis=1).astype("<i8").tofile(args.out)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="double-precision projector and solver checks")
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    check = sub.add_parser("evaluate", help="check a solver result against the reference projector")
+    check.add_argument("--dir", required=True)
+    check.add_argument("--stem", required=True)
+    check.add_argument("--record", required=True, help="covariance the window captured, in export record format")
+    check.add_argument("--readback", help="projected weights and bank shift word as read back, 257 words")
+    check.add_argument("--probe-out", help="output beats of the nulled channel for the probe spectra")
+    check.add_argument("--columns", type=int, default=4)
+    check.add_argument("--alpha", type=float, default=4.0)
+    check.add_argument("--rank", type=int, help="rank the solver reported")
+    check.add_argument("--expect-rank", type=int)
+    check.add_argument("--nulled-sources", type=int, default=-1, help="interferers the target applies to")
+    check.add_argument("--no-target", action="store_true", help="print the suppression without holding the target")
+    check.add_argument("--weights-alt", help="a second quiescent weight set the projection may have used")
+    check.set_defaults(run=evaluate)
+
+    ref = sub.add_parser("reference", help="reference projector on a scenario window")
+    ref.add_argument("--dir", required=True)
+    ref.add_argument("--stem", required=True)
+    ref.add_argument("--window", type=int, default=0)
+    ref.add_argument("--columns", type=int, default=4)
+    ref.add_argument("--alpha", type=float, default=4.0)
+    ref.set_defaults(run=reference_only)
+
+    tri = sub.add_parser("triangle", help="exact integer window sums of one channel")
+    tri.add_argument("--samples", required=True)
+    tri.add_argument("--channels", type=int, required=True)
+    tri.add_argument("--channel", type=int, required=True)
+    tri.add_argument("--first", type=int, required=True)
+    tri.add_argument("--count", type=int, required=True)
+    tri.add_argument("--out", required=True)
+    tri.set_defaults(run=write_triangle)
+
+    args = parser.parse_args()
+    sys.exit(args.run(args))
+
+
+if __name__ == "__main__":
+    main()

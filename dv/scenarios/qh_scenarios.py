@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import qh_array  # noqa: E402
+
+PROBE_SPECTRA = 64
+PROBE_AMPLITUDE = 100
+AMPLITUDE_BUDGET = 120.0
+
+# interferers are (u, v, INR per element in dB)
+NEAR = (0.02, 0.58)
+PAIR = (0.04, 0.595)
+SCENARIOS = {
+    "inr10": dict(interferers=[(*NEAR, 10.0)]),
+    "inr25": dict(interferers=[(*NEAR, 25.0)]),
+    "inr40": dict(interferers=[(*NEAR, 40.0)]),
+    "onset": dict(interferers=[(*NEAR, 30.0)], onset=0.5),
+    "near_pair": dict(interferers=[(*NEAR, 30.0), (*PAIR, 24.0)]),
+    "four": dict(interferers=[(*NEAR, 30.0), (*PAIR, 24.0), (-0.45, 0.62, 20.0), (0.72, 0.31, 35.0)]),
+    "dead": dict(interferers=[(*NEAR, 30.0)], dead=[5, 17, 30]),
+    "zero": dict(interferers=[], zero=True),
+    "zero_then_inr30": dict(interferers=[(*NEAR, 30.0)], zero_windows=1),
+    "noise": dict(interferers=[]),
+}
+
+
+def noise_power(inrs):
+    # per-element noise power, quantization included, that keeps samples inside 8 bits
+    if not inrs:
+        return 40.0**2
+    root = sum(np.sqrt(10.0 ** (inr / 10.0)) for inr in inrs)
+    sigma = AMPLITUDE_BUDGET / (root + 5.0 / np.sqrt(2.0))
+    return sigma**2
+
+
+def quantize(x):
+    q = np.stack([np.round(x.real), np.round(x.imag)], axis=-1)
+    clipped = int(np.count_nonzero((q < -128) | (q > 127)))
+    return np.clip(q, -128, 127).astype(np.int8), clipped
+
+
+def beam_scenario(name, seed, nint, windows, extra, weight_scale):
+    spec = SCENARIOS[name]
+    rng = np.random.default_rng(seed)
+    zero_spectra = spec.get("zero_windows", 0) * nint
+    spectra = zero_spectra + windows * nint + extra
+    inrs = [inr for _, _, inr in spec["interferers"]]
+    sigma2 = noise_power(inrs)
+    gaussian2 = max(sigma2 - 1.0 / 6.0, 0.0)
+
+    # noise, then each interferer with a random phase in every spectrum
+    x = np.sqrt(gaussian2 / 2.0) * (rng.standard_normal((spectra, 32)) + 1j * rng.standard_normal((spectra, 32)))
+    onset = zero_spectra + int(spec.get("onset", 0.0) * nint)
+    interferers = []
+    for u, v, inr in spec["interferers"]:
+        amplitude = np.sqrt(10.0 ** (inr / 10.0) * sigma2)
+        phase = np.exp(2j * np.pi * rng.random(spectra))
+        phase[:onset] = 0.0
+        x += amplitude * phase[:, None] * qh_array.steering(u, v)[None, :]
+        interferers.append(dict(u=u, v=v, inr_db=inr, amplitude=amplitude))
+    x[:zero_spectra] = 0.0
+    if spec.get("zero"):
+        x[:] = 0.0
+    dead = spec.get("dead", [])
+    x[:, dead] = 0.0
+    samples, clipped = quantize(x)
+
+    probe = rng.integers(-PROBE_AMPLITUDE, PROBE_AMPLITUDE + 1, size=(PROBE_SPECTRA, 32, 2)).astype(np.int8)
+
+    scale = qh_array.WEIGHT_MAX if weight_scale == "full" else 128
+    weights = qh_array.quiescent_weights(scale)
+    shift = qh_array.shift_for(scale)
+    meta = dict(
+        scenario=name, seed=seed, nint=nint, windows=windows, spectra=spectra, zero_spectra=zero_spectra,
+        onset=onset, noise_power=sigma2, interferers=interferers, dead=dead, clipped_parts=clipped,
+        weight_scale=scale, shifts=[shift] * qh_array.BEAMS, looks=qh_array.LOOKS, probe_spectra=PROBE_SPECTRA,
+    )
+    return samples, probe, weights, meta
+
+
+def cov_scenario(seed, spectra, channels):
+    # uniform samples with rare full-scale parts and whole-zero snapshots, for exact sums
+    rng = np.random.default_rng(seed)
+    samples = rng.integers(-100, 101, size=(spectra, channels, 32, 2))
+    hits = rng.random((spectra, channels)) < 0.02
+    where = np.nonzero(hits)
+    element = rng.integers(0, 32, size=where[0].size)
+    value = rng.choice(np.array([-128, 127]), size=where[0].size)
+    samples[where[0], where[1], element, rng.integers(0, 2, size=where[0].size)] = value
+    samples[rng.random((spectra, channels)) < 0.01] = 0
+    return samples.astype(np.int8)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write the sample files of one scenario")
+    parser.add_argument("scenario", choices=sorted(SCENARIOS) + ["cov"])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--nint", type=int, default=4096)
+    parser.add_argument("--windows", type=int, default=1)
+    parser.add_argument("--extra", type=int, default=128, help="spectra after the last window")
+    parser.add_argument("--weights", choices=["full", "small"], default="full")
+    parser.add_argument("--spectra", type=int, default=0, help="cov: spectra to draw")
+    parser.add_argument("--channels", type=int, default=32, help="cov: channels to draw")
+    parser.add_argument("--name", default="", help="file stem, the scenario name by default")
+    args = parser.parse_args()
+
+    os.makedirs(args.out, exist_ok=True)
+    stem = os.path.join(args.out, args.name or args.scenario)
+    if args.scenario == "cov":
+        samples = cov_scenario(args.seed, args.spectra, args.channels)
+        samples.tofile(stem + ".samples")
+        meta = dict(scenario="cov", seed=args.seed, spectra=args.spectra, channels=args.channels)
+    else:
+        samples, probe, weights, meta = beam_scenario(args.scenario, args.seed, args.nint, args.windows, args.extra,
+                                                      args.weights)
+        samples.tofile(stem + ".samples")
+        probe.tofile(stem + ".probe")
+        with open(stem + ".weights", "wb") as out:
+            out.write(qh_array.weight_set_bytes(weights, meta["shifts"]))
+    with open(stem + ".json", "w") as out:
+        json.dump(meta, out, indent=1)
+    print(f"{stem}: {meta['spectra']} spectra")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,149 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "qh_model_cov.h"
+
+namespace qh {
+
+// python scenario generators and the reference projector, run from the test
+std::string scenario_dir();
+void run_python(const std::string& script, const std::string& arguments);
+
+// int8 sample file from the generators, [spectrum][column][input][re, im]
+struct SampleFile {
+  unsigned spectra = 0;
+  unsigned columns = 0;
+  std::vector<int8_t> bytes;
+
+  void load(const std::string& path, unsigned columns_per_spectrum);
+  Vector vector(unsigned spectrum, unsigned column) const;
+};
+
+qh_model::Snapshot to_snapshot(const Vector& x);
+
+// one export record as it landed in host memory
+struct SeenRecord {
+  unsigned slot = 0;
+  std::vector<uint64_t> beats;
+  std::vector<uint8_t> strobes;
+  uint64_t header_cycle = 0;
+  uint64_t spectrum = 0;   // boundary during which the header address was accepted
+  bool finished = false;   // the status beat was written
+  bool matched = false;
+};
+
+struct RecordSummary {
+  uint64_t complete = 0;
+  uint64_t truncated = 0;
+  uint64_t abandoned = 0;
+  uint64_t due = 0;
+  uint64_t unmatched_due = 0;
+};
+
+enum class Abort { none, early_sos, channel_error };
+
+// covariance model and export records alongside the harness
+class CovBench {
+ public:
+  explicit CovBench(Harness& harness);
+  ~CovBench();
+  CovBench(const CovBench&) = delete;
+  CovBench& operator=(const CovBench&) = delete;
+
+  Harness& h;
+  qh_model::CovModel model;
+
+  // register writes, mirrored into the model in stream order
+  void write_nint(unsigned nint);
+  void enable(bool on);
+  void map(unsigned channel, unsigned slot);
+  void unmap(unsigned channel);
+  void commit_table();
+  void clip_limit(unsigned limit);
+  void stale_limit(unsigned limit);
+  void export_setup(uint64_t base, uint32_t slots, unsigned period);
+
+  // stimulus: one vector per channel of each pushed spectrum
+  std::function<Vector(uint64_t spectrum, unsigned channel)> sample;
+  std::map<uint64_t, std::pair<Abort, unsigned>> aborts;   // pushed spectrum -> kind, channel
+  std::map<uint64_t, SourceRate> rate_at;                  // input rate from a boundary on
+  std::function<void(uint64_t boundary)> on_boundary;
+  void start(SourceRate rate, uint64_t spectra, bool poll_overruns = false);
+  void stop_feeding() { spectra_to_push_ = pushed_; }
+  uint64_t pushed() const { return pushed_; }
+
+  // progress
+  uint64_t boundaries() const { return boundary_cycles_.size(); }
+  uint64_t boundary_cycle(uint64_t index) const { return boundary_cycles_.at(index); }
+  bool wait_boundaries(uint64_t count, uint64_t max_cycles);
+  // runs until the source is empty, then long enough for the last pass and export
+  void finish(uint64_t settle_cycles = 6000);
+  void pump();
+
+  // closes from the model, in order
+  std::vector<qh_model::Close> closes;
+  std::vector<SeenRecord> records;
+  RecordSummary check_records(bool final);
+  std::function<void(const SeenRecord&, const qh_model::Close&)> on_record;
+  // a remapped window's header may carry the generation at its start or at its close
+  bool either_generation = false;
+  bool overrun_at(uint64_t boundary) const {
+    auto known = overrun_at_.find(boundary);
+    return known != overrun_at_.end() && known->second;
+  }
+
+  // DUT counters against the model's, after finish()
+  void check_outcome_counters();
+  uint64_t export_base() const { return export_base_; }
+  uint32_t acm_overruns_seen() const { return overruns_seen_; }
+
+ private:
+  struct Event {
+    enum class Kind { boundary, channel, abort, host };
+    explicit Event(Kind what) : kind(what) {}
+    Kind kind;
+    uint64_t index = 0;
+    unsigned channel = 0;
+    Vector x{};
+    std::function<void(qh_model::CovModel&)> host;
+  };
+
+  void host_event(std::function<void(qh_model::CovModel&)> action);
+  bool feed(StreamSource& source);
+  void accept(const InBeat& beat, const IngestEvent& event);
+  void monitor();
+  void on_write(const WriteBurst& burst);
+  bool compare(SeenRecord& record, const qh_model::Close& close);
+
+  std::deque<Event> events_;
+  std::vector<uint64_t> boundary_cycles_;
+  std::map<uint64_t, bool> overrun_at_;   // boundary index -> no free half
+  bool poll_ = false;
+  bool poll_active_ = false;
+  uint64_t poll_index_ = 0;
+  uint64_t next_poll_ = 0;
+  uint32_t overruns_seen_ = 0;
+
+  uint64_t pushed_ = 0;
+  uint64_t spectra_to_push_ = 0;
+  Vector assembling_{};
+
+  bool model_in_spectrum_ = false;
+  bool model_aborted_ = false;
+  uint64_t model_index_ = 0;
+
+  uint64_t export_base_ = 0;
+  bool export_configured_ = false;
+  std::map<unsigned, size_t> open_record_;   // slot -> index in records
+  size_t monitor_index_ = 0;
+};
+
+}  // namespace qh

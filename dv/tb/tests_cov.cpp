@@ -1,0 +1,307 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "cov_bench.h"
+#include "qh_regs.h"
+
+using namespace qh;
+
+namespace {
+
+constexpr uint64_t kExportBase = 0x4000000;
+constexpr unsigned kColumns = 40;
+
+// slot k's channel, spread over the band; columns past 31 are spare channels for remaps
+unsigned channel_of(unsigned column) { return (37 * column + 11) % kChannels; }
+
+struct CovSetup {
+  unsigned nint = 1024;
+  std::vector<unsigned> slots;   // mapped, slot k on column k
+  uint32_t export_slots = 0xffffffff;
+  unsigned export_period = 1;
+  unsigned stale_limit = 0;
+  uint64_t spectra = 0;
+  uint64_t seed = 1;
+};
+
+// the generator's columns become channel_of(column); every other channel carries zeros
+std::shared_ptr<SampleFile> cov_samples(Harness& h, const CovSetup& setup, const std::string& test) {
+  const std::string folder = scenario_dir();
+  const uint64_t seed = setup.seed * 1000 + h.seed();
+  const std::string name = test + "_" + std::to_string(h.seed());
+  run_python("dv/scenarios/qh_scenarios.py", "cov --seed " + std::to_string(seed) + " --spectra " +
+                                                 std::to_string(setup.spectra + 8) + " --channels " +
+                                                 std::to_string(kColumns) + " --out " + folder + " --name " + name);
+  auto file = std::make_shared<SampleFile>();
+  file->load(folder + "/" + name + ".samples", kColumns);
+  return file;
+}
+
+void configure(CovBench& bench, const CovSetup& setup, const std::shared_ptr<SampleFile>& samples) {
+  std::vector<int> column(kChannels, -1);
+  for (unsigned c = 0; c < kColumns; ++c) column[channel_of(c)] = int(c);
+  bench.sample = [samples, column](uint64_t spectrum, unsigned channel) {
+    return column[channel] < 0 ? Vector{} : samples->vector(unsigned(spectrum), unsigned(column[channel]));
+  };
+
+  if (setup.nint != 1024) bench.write_nint(setup.nint);
+  bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+  bench.stale_limit(setup.stale_limit);
+  bench.export_setup(kExportBase, setup.export_slots, setup.export_period);
+  for (unsigned slot : setup.slots) bench.map(channel_of(slot), slot);
+  bench.commit_table();
+  bench.enable(true);
+}
+
+// one line per record: order, spectrum and outcome, so the stagger can be read from the log
+void log_records(CovBench& bench) {
+  bench.on_record = [&bench](const SeenRecord& record, const qh_model::Close& close) {
+    bench.h.log("record slot " + std::to_string(record.slot) + " spectrum " + std::to_string(record.spectrum) +
+                " window " + std::to_string(close.window_first) + ".." + std::to_string(close.window_last) +
+                " snapshots " + std::to_string(close.snapshots) + " " + qh_model::outcome_name(close.outcome) +
+                ((record.beats[529] & 2) ? " truncated" : ""));
+  };
+}
+
+void expect(Harness& h, uint32_t address, uint64_t expected, const char* name) {
+  const uint32_t seen = h.axil.read(address);
+  if (seen != expected)
+    fail(std::string(name) + " reads " + std::to_string(seen) + ", expected " + std::to_string(expected));
+}
+
+// closes in schedule order: slot k closes at kP + mN_int + N_int - 1 and its record follows in the next spectrum
+void check_stagger(CovBench& bench, unsigned nint, unsigned expected_closes) {
+  const unsigned period = nint / 32;
+  std::vector<const SeenRecord*> ordered;
+  for (const SeenRecord& record : bench.records) ordered.push_back(&record);
+  std::stable_sort(ordered.begin(), ordered.end(),
+                   [](const SeenRecord* a, const SeenRecord* b) { return a->header_cycle < b->header_cycle; });
+  if (ordered.size() != expected_closes)
+    fail(std::to_string(ordered.size()) + " export records, expected " + std::to_string(expected_closes));
+  for (unsigned n = 0; n < ordered.size(); ++n) {
+    const unsigned slot = n % 32;
+    const uint64_t last = uint64_t(slot) * period + uint64_t(n / 32) * nint + nint - 1;
+    if (ordered[n]->slot != slot)
+      fail("record " + std::to_string(n) + " is for slot " + std::to_string(ordered[n]->slot) + ", expected slot " +
+           std::to_string(slot));
+    if (ordered[n]->spectrum != last + 1)
+      fail("record of slot " + std::to_string(slot) + " written in spectrum " + std::to_string(ordered[n]->spectrum) +
+           ", its window ends in spectrum " + std::to_string(last));
+  }
+  bench.h.log("close order: " + std::to_string(ordered.size()) + " records in slot order, one every " +
+              std::to_string(period) + " spectra");
+}
+
+void final_checks(CovBench& bench, const RecordSummary& summary) {
+  Harness& h = bench.h;
+  h.log("records: " + std::to_string(summary.complete) + " complete, " + std::to_string(summary.truncated) +
+        " truncated, " + std::to_string(summary.abandoned) + " abandoned, " + std::to_string(summary.due) +
+        " due in the model");
+  bench.check_outcome_counters();
+  // whether a truncated record also counts as done is left open by the specification
+  const uint32_t done = h.axil.read(QH_CNT_EXPORT_DONE);
+  if (done != summary.complete && done != summary.complete + summary.truncated)
+    fail("CNT_EXPORT_DONE reads " + std::to_string(done) + ", expected " + std::to_string(summary.complete));
+  expect(h, QH_CNT_EXPORT_TRUNCATED, summary.truncated, "CNT_EXPORT_TRUNCATED");
+  expect(h, QH_CNT_EXPORT_SKIPPED, summary.unmatched_due, "CNT_EXPORT_SKIPPED");
+  expect(h, QH_CNT_WRITE_ERRORS, 0, "CNT_WRITE_ERRORS");
+}
+
+// all 32 slots at the nominal rate, every close exported and exact, stagger read from the records
+void stagger_run(Harness& h, unsigned nint) {
+  CovSetup setup;
+  setup.nint = nint;
+  for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
+  const unsigned period = nint / 32;
+  setup.spectra = 31 * period + nint + 2;
+  setup.seed = nint;
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "stagger_" + std::to_string(nint)));
+  log_records(bench);
+  bench.start(SourceRate::nominal_regular, setup.spectra);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  check_stagger(bench, nint, 32);
+  if (summary.complete != 32 || summary.truncated || summary.abandoned)
+    fail("expected 32 complete records with nothing truncated or abandoned");
+  if (bench.model.counters().solved != 32) fail("model: " + std::to_string(bench.model.counters().solved) +
+                                                " solved closes of 32");
+  expect(h, QH_CNT_ACM_OVERRUN, 0, "CNT_ACM_OVERRUN");
+  final_checks(bench, summary);
+}
+
+}  // namespace
+
+QH_TEST(cov_stagger_1024, 4000000) { stagger_run(h, 1024); }
+
+QH_TEST(cov_stagger_1056, 4000000) { stagger_run(h, 1056); }
+
+// four slots at one beat a cycle, every accumulator read back exact through the export
+QH_TEST(cov_exact_peak, 1400000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.spectra = 3 * 32 + 1024 + 2;
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "exact_peak"));
+  log_records(bench);
+  bench.start(SourceRate::full, setup.spectra);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+  check_stagger(bench, 1024, 4);
+  if (summary.complete != 4) fail("expected 4 complete records");
+  expect(h, QH_CNT_ACM_OVERRUN, 0, "CNT_ACM_OVERRUN");
+  final_checks(bench, summary);
+}
+
+// aborts and acm overruns on the start and close spectra of slots 3 and 4
+QH_TEST(cov_lost_marks, 2400000) {
+  CovSetup setup;
+  for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
+  setup.spectra = 4 * 32 + 1024 + 2;
+  setup.seed = 7;
+  const uint64_t start3 = 3 * 32, close3 = 3 * 32 + 1023, start4 = 4 * 32, close4 = 4 * 32 + 1023;
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "lost_marks"));
+  log_records(bench);
+
+  // a full-rate spectrum is shorter than a 32-slot pass, so the boundary after it finds no free half
+  bench.aborts[start3] = {Abort::early_sos, 200};
+  bench.aborts[close4] = {Abort::channel_error, 150};
+  for (uint64_t lost : {close3, start4}) {
+    bench.rate_at[lost - 1] = SourceRate::full;
+    bench.rate_at[lost] = SourceRate::nominal_regular;
+  }
+  bench.start(SourceRate::nominal_regular, setup.spectra, true);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  for (uint64_t lost : {close3, start4})
+    if (!bench.overrun_at(lost))
+      fail("no acm overrun at boundary " + std::to_string(lost) + ", so the case was not exercised");
+  for (const qh_model::Close& close : bench.closes)
+    if ((close.slot == 3 || close.slot == 4) && close.snapshots != 1021)
+      fail("slot " + std::to_string(close.slot) + " window took " + std::to_string(close.snapshots) +
+           " snapshots in the model, expected 1021");
+  if (summary.complete != 5) fail("expected 5 complete records, slots 0 to 4");
+  final_checks(bench, summary);
+}
+
+// one beat a cycle for 1024 spectra with every slot mapped: every other boundary overruns, nothing is corrupted
+QH_TEST(cov_peak_overrun, 1600000) {
+  CovSetup setup;
+  for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
+  setup.spectra = 1024 + 2 * 32 + 2;
+  setup.seed = 11;
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "peak_overrun"));
+  log_records(bench);
+  bench.rate_at[1024] = SourceRate::nominal_regular;
+  bench.start(SourceRate::full, setup.spectra, true);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  const uint64_t overruns = bench.model.counters().acm_overrun;
+  h.log("acm overruns " + std::to_string(overruns) + " in " + std::to_string(setup.spectra) + " spectra");
+  if (overruns < 100) fail("only " + std::to_string(overruns) + " acm overruns at one beat a cycle with 32 slots");
+  if (summary.complete != 3) fail("expected 3 complete records, slots 0 to 2");
+  final_checks(bench, summary);
+}
+
+// a truncated record from a stalled write channel, and a skipped export from a held write address
+QH_TEST(cov_export_stall, 1400000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.spectra = 3 * 32 + 1024 + 2;
+  setup.seed = 13;
+  const uint64_t close0 = 1024, close1 = 1024 + 32;
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "export_stall"));
+  h.axil.write(QH_AW_TIMEOUT, 64);
+  log_records(bench);
+  bench.on_boundary = [&](uint64_t boundary) {
+    if (boundary == close0) h.memory.set_stalls(AxiStalls{0, 0, 0.97, 0, 0});
+    if (boundary == close0 + 1) h.memory.set_stalls(AxiStalls{});
+    if (boundary == close1) h.memory.hold_awready(400);
+  };
+  bench.start(SourceRate::full, setup.spectra);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  if (summary.truncated != 1) fail(std::to_string(summary.truncated) + " truncated records, expected 1 (slot 0)");
+  if (summary.unmatched_due != 1) fail(std::to_string(summary.unmatched_due) + " exports missing, expected 1 (slot 1)");
+  if (summary.complete != 2) fail(std::to_string(summary.complete) + " complete records, expected 2");
+  for (const SeenRecord& record : bench.records)
+    if (record.slot == 1 && record.finished) fail("slot 1 record has a status beat after its export was skipped");
+  final_checks(bench, summary);
+}
+
+// slot 2 moves to another channel and slot 1 is unmapped in mid-window
+QH_TEST(cov_remap_short, 1400000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.spectra = 3 * 32 + 1024 + 2;
+  setup.seed = 17;
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "remap_short"));
+  bench.either_generation = true;
+  log_records(bench);
+  bench.start(SourceRate::full, setup.spectra);
+
+  if (!bench.wait_boundaries(600, 800000)) fail("stream stalled before spectrum 600");
+  h.step(100);
+  bench.unmap(channel_of(2));
+  bench.unmap(channel_of(1));
+  bench.map(channel_of(33), 2);
+  bench.commit_table();
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  std::string outcomes;
+  for (const qh_model::Close& close : bench.closes) {
+    outcomes += " " + std::to_string(close.slot) + ":" + qh_model::outcome_name(close.outcome);
+    if (close.slot == 2 && close.outcome != qh_model::Outcome::short_window) fail("model: slot 2 not short");
+    if (close.slot == 1 && close.outcome != qh_model::Outcome::unmapped) fail("model: slot 1 not unmapped");
+  }
+  h.log("model outcomes" + outcomes);
+  if (summary.complete != 4) fail("expected 4 complete records");
+  final_checks(bench, summary);
+}
+
+// eight slots mapped and 24 unmapped under a stale limit of 3: unmapped closes are no failures
+QH_TEST(cov_stale_unmapped, 4400000) {
+  CovSetup setup;
+  for (unsigned s = 24; s < 32; ++s) setup.slots.push_back(s);
+  setup.stale_limit = 3;
+  setup.export_slots = 0;
+  setup.spectra = 23 * 32 + 3 * 1024 + 2;
+  setup.seed = 19;
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "stale_unmapped"));
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  bench.start(SourceRate::full, setup.spectra);
+  bench.finish();
+
+  unsigned unmapped = 0;
+  for (const qh_model::Close& close : bench.closes) unmapped += close.outcome == qh_model::Outcome::unmapped;
+  h.log(std::to_string(unmapped) + " unmapped closes, " + std::to_string(bench.closes.size()) + " closes");
+  if (unmapped < 24 * 3) fail("fewer than three closes of every unmapped slot");
+  bench.check_outcome_counters();
+  expect(h, QH_STALE_SLOTS, 0, "STALE_SLOTS");
+  const uint32_t status = h.axil.read(QH_IRQ_STATUS);
+  if (status & QH_IRQ_STALE_MASK) fail("IRQ_STATUS.STALE set");
+  if (h.irq.rises()) fail("irq rose " + std::to_string(h.irq.rises()) + " times");
+  for (unsigned s = 0; s < 32; ++s) {
+    const uint32_t slot = h.axil.read(QH_SLOT_STATUS(s));
+    const unsigned failures = (slot & QH_SLOT_STATUS_FAIL_COUNT_MASK) >> QH_SLOT_STATUS_FAIL_COUNT_SHIFT;
+    if (failures != bench.model.failure_count(int(s)))
+      fail("slot " + std::to_string(s) + " FAIL_COUNT " + std::to_string(failures) + ", model " +
+           std::to_string(bench.model.failure_count(int(s))));
+  }
+}

@@ -1,0 +1,452 @@
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <memory>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "cov_bench.h"
+#include "qh_regs.h"
+
+using namespace qh;
+
+namespace {
+
+constexpr unsigned kChannel = 77;
+constexpr unsigned kOtherChannel = 180;
+constexpr unsigned kSlot = 0;
+constexpr uint64_t kExportBase = 0x4000000;
+constexpr uint64_t kRingBase = 0x10000;
+constexpr uint64_t kWeightBase = 0x100000;
+constexpr unsigned kProbeSpectra = 64;
+constexpr unsigned kSettleSpectra = 60;   // longer than the 40,000-cycle close-to-commit target
+
+struct SolverConfig {
+  unsigned columns = 4;
+  unsigned max_iter = 8;
+  double alpha = 4.0;       // rank threshold as a multiple of the noise eigenvalue
+  double tolerance = 0.0;   // relative eigenvalue change that ends the loop early
+  double collapse = 1.0 / 4096;   // residual fraction at or below which a column is dropped
+};
+
+// the solver parameter encodings are taken as unsigned 8.8 for alpha and 0.16 fractions for
+// tolerance and collapse, so this is the one place to change if the solver section says otherwise
+void program_solver(Harness& h, const SolverConfig& config) {
+  h.axil.write(QH_SOLVER_COLUMNS, config.columns);
+  h.axil.write(QH_SOLVER_MAX_ITER, config.max_iter);
+  h.axil.write(QH_SOLVER_ALPHA, uint32_t(std::lround(config.alpha * 256.0)) & QH_SOLVER_ALPHA_VALUE_MASK);
+  h.axil.write(QH_SOLVER_TOLERANCE,
+               uint32_t(std::lround(config.tolerance * 65536.0)) & QH_SOLVER_TOLERANCE_VALUE_MASK);
+  h.axil.write(QH_SOLVER_COLLAPSE, uint32_t(std::lround(config.collapse * 65536.0)) & QH_SOLVER_COLLAPSE_VALUE_MASK);
+}
+
+struct Scenario {
+  std::string name;
+  unsigned nint = 1024;
+  unsigned windows = 1;
+  unsigned zero_windows = 0;
+  std::string weights = "full";
+  uint64_t seed = 1;
+  bool target = false;   // hold the suppression target, 4,096-spectrum windows only
+  SourceRate rate = SourceRate::full;
+};
+
+class SolverRun {
+ public:
+  SolverRun(Harness& harness, const Scenario& scenario, const SolverConfig& config = SolverConfig{})
+      : h(harness), bench(harness), scenario_(scenario), config_(config) {
+    stem_ = harness.options().test + "_" + std::to_string(harness.seed()) + "_" + scenario.name;
+    folder_ = scenario_dir();
+    run_python("dv/scenarios/qh_scenarios.py",
+               scenario.name + " --seed " + std::to_string(scenario.seed * 1000 + harness.seed()) + " --nint " + std::to_string(scenario.nint) +
+                   " --windows " + std::to_string(scenario.windows) + " --weights " + scenario.weights +
+                   " --extra " + std::to_string(kSettleSpectra) + " --out " + folder_ + " --name " + stem_);
+    samples_.load(folder_ + "/" + stem_ + ".samples", 1);
+    probe_.load(folder_ + "/" + stem_ + ".probe", 1);
+    std::ifstream in(folder_ + "/" + stem_ + ".weights", std::ios::binary);
+    std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+    if (bytes.size() != kWeightSetBytes) fail(stem_ + ".weights is not one weight set");
+    quiescent = WeightSet::from_host(bytes.data());
+
+    window_end = uint64_t(scenario.zero_windows + scenario.windows) * scenario.nint;
+    probe_first = window_end + kSettleSpectra;
+    bench.sample = [this](uint64_t spectrum, unsigned channel) { return input(spectrum, channel); };
+  }
+
+  Harness& h;
+  CovBench bench;
+  WeightSet quiescent;
+  uint64_t window_end = 0;    // first spectrum after the solved window
+  uint64_t probe_first = 0;
+  std::optional<WeightSet> projected;
+  unsigned bank = 0;
+  uint32_t result = 0;        // SLOT_RESULT after the last solve
+
+  Vector input(uint64_t spectrum, unsigned channel) const {
+    if (channel != channel_) return Vector{};
+    if (spectrum < probe_first) return samples_.vector(unsigned(std::min<uint64_t>(spectrum, samples_.spectra - 1)), 0);
+    if (spectrum < probe_first + kProbeSpectra) return probe_.vector(unsigned(spectrum - probe_first), 0);
+    return Vector{};
+  }
+
+  void load_weights() {
+    h.ring.setup(kRingBase, 16, kWeightBase);
+    h.ring.enable(true);
+    h.ring.load(channel_, quiescent);
+    require(h.ring.wait_drained(40000), "weight ring did not drain");
+  }
+
+  void configure() {
+    program_solver(h, config_);
+    if (scenario_.nint != 1024) bench.write_nint(scenario_.nint);
+    bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+    bench.export_setup(kExportBase, 1u << kSlot, 1);
+    bench.map(channel_, kSlot);
+    bench.commit_table();
+    bench.enable(true);
+  }
+
+  // output checks wait until the projected weights are known, so spectra are held from the close on
+  void start() {
+    bench.on_boundary = [this](uint64_t boundary) {
+      if (boundary == window_end && hold_output_) h.sink.check = false;
+      if (on_boundary) on_boundary(boundary);
+    };
+    bench.start(scenario_.rate, probe_first + kProbeSpectra + 2);
+  }
+
+  // a second quiescent set the projection may have used instead
+  void set_alternative(const WeightSet& weights) {
+    alternative_weights = weights.to_host();
+    std::ofstream out(folder_ + "/" + stem_ + ".weights_alt", std::ios::binary);
+    out.write(reinterpret_cast<const char*>(alternative_weights.data()), alternative_weights.size());
+  }
+  std::vector<uint8_t> alternative_weights;
+
+  std::function<void(uint64_t)> on_boundary;
+  bool hold_output_ = true;
+  unsigned channel_ = kChannel;
+
+  void finish() {
+    bench.finish();
+    if (h.sink.check && !h.drain(400000)) fail("output did not drain");
+    result = h.axil.read(QH_SLOT_RESULT(kSlot));
+    h.log("SLOT_RESULT rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK) + " iterations " +
+          std::to_string((result & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT) +
+          ((result & QH_SLOT_RESULT_VALID_MASK) ? "" : " (not valid)"));
+  }
+
+  // both banks are read back, and the one that reproduces every probe output bit for bit is in force
+  void read_projected() {
+    std::vector<const OutSpectrum*> probes;
+    const size_t held = h.sink.delivered.size();
+    if (held < kProbeSpectra + 2) fail("probe spectra were not delivered");
+    for (size_t n = held - 2 - kProbeSpectra; n < held - 2; ++n) probes.push_back(&h.sink.delivered[n]);
+    for (unsigned b = 0; b < 2; ++b) {
+      WeightSet set;
+      for (unsigned beam = 0; beam < kBeams; ++beam)
+        for (unsigned i = 0; i < kInputs; ++i) {
+          const uint32_t word = h.axil.read(QH_PROJECTED_BASE + 4 * (b * 8192 + kSlot * 256 + beam * 32 + i));
+          set.w[beam][i] = {sign_extend(word & 0xfff, 12), sign_extend((word >> 16) & 0xfff, 12)};
+        }
+      set.shift = h.axil.read(QH_BANK_SHIFT_BASE + 4 * (b * 32 + kSlot));
+      bool all = true;
+      for (unsigned n = 0; n < kProbeSpectra && all; ++n) {
+        const auto want = channel_output(set, input(probe_first + n, channel_));
+        for (unsigned m = 0; m < kOutBeatsPerChannel; ++m)
+          all &= probes[n]->beats[channel_ * kOutBeatsPerChannel + m] == want[m];
+      }
+      if (all) {
+        if (projected) fail("both projected banks reproduce the probe outputs");
+        projected = set;
+        bank = b;
+      }
+    }
+    if (!projected) fail("no projected bank reproduces the probe outputs of channel " + std::to_string(channel_));
+    h.log("probe outputs come bit for bit from projected bank " + std::to_string(bank));
+
+    // files for the reference projector
+    std::ofstream readback(folder_ + "/" + stem_ + ".readback", std::ios::binary);
+    for (const auto& beam : projected->w)
+      for (const Complex& weight : beam) {
+        const uint32_t word = weight_window_word(weight);
+        readback.write(reinterpret_cast<const char*>(&word), 4);
+      }
+    readback.write(reinterpret_cast<const char*>(&projected->shift), 4);
+    std::ofstream outputs(folder_ + "/" + stem_ + ".probe_out", std::ios::binary);
+    for (const OutSpectrum* probe : probes)
+      outputs.write(reinterpret_cast<const char*>(&probe->beats[channel_ * kOutBeatsPerChannel]), 8 * kOutBeatsPerChannel);
+  }
+
+  // first spectrum whose output of the channel differs from the quiescent weights, and its distance from the close
+  std::optional<uint64_t> first_new_spectrum() const {
+    const uint64_t first_held = h.checker.matched() + h.checker.aborted() + h.checker.dropped();
+    for (size_t n = 0; n < h.sink.delivered.size(); ++n) {
+      const uint64_t k = first_held + n;
+      const auto want = channel_output(quiescent, input(k, channel_));
+      for (unsigned m = 0; m < kOutBeatsPerChannel; ++m)
+        if (h.sink.delivered[n].beats[channel_ * kOutBeatsPerChannel + m] != want[m]) return k;
+    }
+    return std::nullopt;
+  }
+
+  uint64_t report_latency(bool measure) {
+    const auto first = first_new_spectrum();
+    if (!first) fail("no output spectrum of channel " + std::to_string(channel_) + " left the quiescent weights");
+    const uint64_t cycles = bench.boundary_cycle(*first) - bench.boundary_cycle(window_end);
+    h.log("window closed at boundary " + std::to_string(window_end) + ", first spectrum on new weights " +
+          std::to_string(*first) + ", " + std::to_string(cycles) + " cycles");
+    if (measure) h.measure("close_to_commit_cycles", double(cycles), "40000", cycles <= 40000);
+    return *first;
+  }
+
+  // hands the held spectra to the output checker with the projected weights as the channel's next version
+  void check_held_outputs() {
+    if (projected) h.model.add_version(channel_, *projected, window_end);
+    h.sink.check = true;
+    h.checker.check_pending(h);
+    h.log("output checker: " + std::to_string(h.checker.matched()) + " spectra bit-exact, " +
+          std::to_string(h.checker.dropped()) + " dropped");
+  }
+
+  // the covariance the window captured, from the model, in export record format
+  void evaluate(std::optional<int> expect_rank = std::nullopt) {
+    const qh_model::Close* close = nullptr;
+    for (const qh_model::Close& candidate : bench.closes)
+      if (candidate.slot == int(kSlot) && candidate.window_last + 1 == window_end) close = &candidate;
+    if (!close) fail("model has no close of the solved window");
+    const qh_model::Record record = qh_model::expected_record(*close, 0);
+    std::ofstream out(folder_ + "/" + stem_ + ".record", std::ios::binary);
+    out.write(reinterpret_cast<const char*>(record.beats.data()), 8 * record.beats.size());
+    out.close();
+
+    std::string arguments = "evaluate --dir " + folder_ + " --stem " + stem_ + " --record " + folder_ + "/" + stem_ +
+                            ".record --probe-out " + folder_ + "/" + stem_ + ".probe_out --columns " +
+                            std::to_string(config_.columns) + " --alpha " + std::to_string(config_.alpha) +
+                            " --rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK);
+    if (projected) arguments += " --readback " + folder_ + "/" + stem_ + ".readback";
+    if (expect_rank) arguments += " --expect-rank " + std::to_string(*expect_rank);
+    if (!scenario_.target) arguments += " --no-target";
+    if (!alternative_weights.empty()) arguments += " --weights-alt " + folder_ + "/" + stem_ + ".weights_alt";
+    run_python("dv/ref/qh_projector.py", arguments);
+  }
+
+  void check_records() {
+    const RecordSummary summary = bench.check_records(true);
+    if (summary.unmatched_due || summary.truncated)
+      fail("covariance export of the solved slot was not complete on every close");
+  }
+
+ private:
+  Scenario scenario_;
+  SolverConfig config_;
+  std::string stem_, folder_;
+  SampleFile samples_, probe_;
+};
+
+// the whole flow on one scenario: load, integrate, solve, commit, probe, compare with the reference
+void null_one(Harness& h, const Scenario& scenario, bool measure_latency = false) {
+  SolverRun run(h, scenario);
+  run.load_weights();
+  run.configure();
+  run.start();
+  run.finish();
+  run.check_records();
+  run.report_latency(measure_latency);
+  run.read_projected();
+  run.check_held_outputs();
+  run.evaluate();
+  if (!h.axil.read(QH_CNT_COMMITS_APPLIED)) fail("no commit applied");
+}
+
+uint32_t read_status(Harness& h) { return h.axil.read(QH_SLOT_STATUS(kSlot)); }
+
+}  // namespace
+
+// one interferer over a 4,096-spectrum window at three powers, against the targets
+QH_TEST(solver_inr10, 6000000) { null_one(h, Scenario{"inr10", 4096, 1, 0, "full", 1, true}); }
+QH_TEST(solver_inr25, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "full", 2, true}); }
+QH_TEST(solver_inr40, 6000000) { null_one(h, Scenario{"inr40", 4096, 1, 0, "full", 3, true}); }
+QH_TEST(solver_four, 6000000) { null_one(h, Scenario{"four", 4096, 1, 0, "full", 4, true}); }
+QH_TEST(solver_near_pair, 6000000) { null_one(h, Scenario{"near_pair", 4096, 1, 0, "full", 5, true}); }
+QH_TEST(solver_small_weights_4096, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}); }
+
+// the same checks on 1,024-spectrum windows, where the suppression is printed but not held to the target
+QH_TEST(solver_full_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "full", 7}); }
+QH_TEST(solver_small_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "small", 8}); }
+QH_TEST(solver_onset, 1500000) { null_one(h, Scenario{"onset", 1024, 1, 0, "full", 9}); }
+QH_TEST(solver_dead_elements, 1500000) { null_one(h, Scenario{"dead", 1024, 1, 0, "full", 10}); }
+
+// rank 4 at eight iterations at the nominal rate, close to the first spectrum on new weights
+QH_TEST(solver_latency, 2500000) {
+  Scenario scenario{"four", 1024, 1, 0, "full", 11};
+  scenario.rate = SourceRate::nominal_regular;
+  SolverConfig config;
+  config.tolerance = 0.0;
+  SolverRun run(h, scenario, config);
+  run.load_weights();
+  run.configure();
+  run.start();
+  run.finish();
+  run.report_latency(true);
+  const unsigned rank = run.result & QH_SLOT_RESULT_RANK_MASK;
+  const unsigned iterations = (run.result & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT;
+  if (rank != 4 || iterations != 8)
+    fail("latency measured at rank " + std::to_string(rank) + " and " + std::to_string(iterations) +
+         " iterations, the target is stated for rank 4 and eight");
+  run.read_projected();
+  run.check_held_outputs();
+  run.evaluate(4);
+}
+
+// an all-zero window gives rank 0, and the interferer window after it must still be nulled
+QH_TEST(solver_zero_then_interferer, 3000000) {
+  Scenario scenario{"zero_then_inr30", 1024, 1, 1, "full", 12};
+  SolverRun run(h, scenario);
+  run.load_weights();
+  run.configure();
+  run.start();
+  if (!run.bench.wait_boundaries(1024 + kSettleSpectra, 2000000)) fail("stream stalled");
+  const uint32_t first = h.axil.read(QH_SLOT_RESULT(kSlot));
+  h.log("after the zero window: SLOT_RESULT " + std::to_string(first));
+  if (!(first & QH_SLOT_RESULT_VALID_MASK) || (first & QH_SLOT_RESULT_RANK_MASK) != 0)
+    fail("the all-zero window did not give a valid rank-0 result");
+  if (read_status(h) & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("slot uses projected weights after a rank-0 commit");
+  run.finish();
+  run.check_records();
+  run.report_latency(false);
+  run.read_projected();
+  run.check_held_outputs();
+  run.evaluate(1);
+}
+
+// a slot mapped to a channel never loaded commits rank 0, and the channel's output stays zero throughout
+QH_TEST(solver_unloaded_channel, 1500000) {
+  SolverRun run(h, Scenario{"inr25", 1024, 1, 0, "full", 13});
+  run.hold_output_ = false;
+  run.configure();
+  run.start();
+  run.finish();
+  if (read_status(h) & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("unloaded channel runs on projected weights");
+  if (h.axil.read(QH_CNT_COMMITS_APPLIED) != 1) fail("expected one applied commit");
+  h.log("output checker: " + std::to_string(h.checker.matched()) + " spectra bit-exact, channel " +
+        std::to_string(kChannel) + " zero throughout");
+}
+
+namespace {
+
+// a first run finds the boundary at which the commit applies, then the same stimulus is run again with
+// the remap or the weight load placed against that boundary
+const Scenario kRepeat{"inr25", 1024, 1, 0, "full", 14};
+
+void setup_repeat(Harness& h, SolverRun& run) {
+  run.load_weights();
+  h.ring.load(kOtherChannel, run.quiescent);
+  require(h.ring.wait_drained(40000), "weight ring did not drain");
+  run.configure();
+}
+
+uint64_t commit_boundary(Harness& h) {
+  uint64_t first = 0;
+  {
+    SolverRun run(h, kRepeat);
+    setup_repeat(h, run);
+    run.start();
+    run.finish();
+    first = run.report_latency(false);
+  }
+  h.reset();
+  h.sink.check = true;
+  h.sink.delivered.clear();
+  return first;
+}
+
+// slot 0 moves from channel 77 to channel 180, and the move takes effect at the given boundary
+void remap_against_commit(Harness& h, uint64_t remap_boundary, const char* name) {
+  SolverRun run(h, kRepeat);
+  setup_repeat(h, run);
+  run.start();
+  if (!run.bench.wait_boundaries(remap_boundary, 2000000)) fail("stream stalled");
+  h.step(64);
+  run.bench.unmap(kChannel);
+  run.bench.map(kOtherChannel, kSlot);
+  run.bench.commit_table();
+  run.finish();
+
+  const uint32_t applied = h.axil.read(QH_CNT_COMMITS_APPLIED);
+  const uint32_t discarded = h.axil.read(QH_CNT_COMMITS_DISCARDED);
+  const uint32_t status = read_status(h);
+  h.log(std::string(name) + ": commits applied " + std::to_string(applied) + ", discarded " +
+        std::to_string(discarded) + ", SLOT_STATUS " + std::to_string(status));
+  if (discarded != 1 || applied != 0) fail("the commit of the remapped slot was not discarded");
+  if (status & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("remapped slot runs on projected weights");
+  if (((status & QH_SLOT_STATUS_CHANNEL_MASK) >> QH_SLOT_STATUS_CHANNEL_SHIFT) != kOtherChannel)
+    fail("slot status does not show the new channel");
+
+  // every output, both channels included, must come from quiescent weights
+  h.sink.check = true;
+  h.checker.check_pending(h);
+  h.log("output checker: " + std::to_string(h.checker.matched()) + " spectra bit-exact on quiescent weights");
+  for (unsigned n = 0; n < 4; ++n)
+    h.log("warm-start Q word " + std::to_string(n) + " after the remap: " +
+          std::to_string(h.axil.read(QH_WARM_Q_BASE + 4 * (kSlot * 128 + n))));
+}
+
+}  // namespace
+
+QH_TEST(solver_remap_at_commit, 3200000) {
+  const uint64_t first = commit_boundary(h);
+  remap_against_commit(h, first, "remap at the commit boundary");
+}
+
+QH_TEST(solver_remap_in_flight, 3200000) {
+  const uint64_t first = commit_boundary(h);
+  remap_against_commit(h, 1024 + (first - 1024) / 2, "remap while the solve is in flight");
+}
+
+// a weight load to the nulled channel issued in the spectrum before the commit, while the projector holds it
+QH_TEST(solver_load_during_projection, 3200000) {
+  const uint64_t first = commit_boundary(h);
+  SolverRun run(h, kRepeat);
+  setup_repeat(h, run);
+  WeightSet reloaded = run.quiescent;
+  for (unsigned b = 0; b < kBeams; ++b) reloaded.w[b] = run.quiescent.w[(b + 3) % kBeams];
+  run.set_alternative(reloaded);
+  run.start();
+  if (!run.bench.wait_boundaries(first, 2000000)) fail("stream stalled");
+  h.step(200);
+  const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  h.ring.load(kChannel, reloaded);
+  run.finish();
+  if (h.axil.read(QH_CNT_WEIGHT_GROUPS) != groups + 1) fail("the weight load did not land");
+  run.read_projected();
+  run.check_held_outputs();
+  for (unsigned b = 0; b < kBeams; ++b)
+    for (unsigned i = 0; i < kInputs; ++i) {
+      const uint32_t word = h.axil.read(QH_QUIESCENT_BASE + 4 * (kChannel * 256 + b * 32 + i));
+      if (word != weight_window_word(reloaded.w[b][i])) fail("quiescent store does not hold the reloaded set");
+    }
+
+  // the projection must come from one of the two quiescent sets, never a mix
+  run.evaluate();
+}
+
+QH_TEST(solver_drops_pending, 1600000) {
+  SolverRun run(h, Scenario{"inr25", 1024, 1, 0, "full", 16});
+  run.load_weights();
+  run.configure();
+  run.on_boundary = [&h, &run](uint64_t boundary) {
+    if (boundary == run.window_end + 4) h.sink.stall(true);
+    if (boundary == run.window_end + 44) h.sink.stall(false);
+  };
+  run.start();
+  run.finish();
+  const uint32_t dropped = h.axil.read(QH_CNT_SPECTRA_DROPPED);
+  h.log(std::to_string(dropped) + " spectra dropped");
+  if (dropped == 0) fail("no spectrum dropped, the case was not exercised");
+  run.read_projected();
+  run.check_held_outputs();
+  if (h.checker.dropped() != dropped) fail("checker counted " + std::to_string(h.checker.dropped()) + " drops");
+  run.evaluate();
+}
