@@ -30,57 +30,9 @@ beat. Everything that takes effect at a boundary applies to that beat and all
 later ones.
 
 Complex values are packed with the real part in the low half and the imaginary
-part in the high half, both two's complement.
-
-Input stream
-------------
-
-Each ``s_axis`` beat carries eight samples of 8+8 bits, sample j in bits
-16j+15 to 16j. ``s_axis_tuser[7:0]`` is the channel and ``s_axis_tuser[8]`` is
-sos. A channel takes four consecutive accepted beats, and beat b carries inputs
-8b to 8b+7. A spectrum is channels 0 to 255 in order, 1024 beats, with sos on
-channel 0 beat 0 only. ``s_axis_tready`` is high in every cycle out of reset.
-
-Framing
-~~~~~~~
-
-Ingest checks every accepted beat against the position it expects. The
-following are framing errors, each with its own counter.
-
-============== =====================================================================
-kind           condition
-============== =====================================================================
-early sos      sos with channel 0 while a spectrum is in progress and not complete
-missing sos    a beat without sos where channel 0 beat 0 of a new spectrum is expected
-channel        a beat whose channel differs from the expected one, or sos with a
-               nonzero channel
-============== =====================================================================
-
-A framing error aborts the spectrum in progress. An early sos is itself a
-well-framed sos, so it is also a boundary and starts the next spectrum. After
-any other error, beats are discarded until the next sos with channel 0. Beats
-before the first sos after reset are discarded without an error. An aborted
-spectrum is not captured for covariance.
-
-Beam output
------------
-
-Each channel leaves as four ``m_axis`` beats. Beat m carries beam 2m in bits
-31:0 and beam 2m+1 in bits 63:32, each 16+16. A beam sum over the 32 inputs is
-shifted right by the beam's shift s (0 to 15). For s > 0, 2^(s-1) is added
-before an arithmetic shift (round half up). The result saturates to
-[-32768, 32767] on each part. A channel whose quiescent weights have not been
-loaded since reset outputs zero.
-
-``m_axis_tlast`` marks the last beat of a spectrum. ``m_axis_tuser[0]`` (drop)
-is set on the first beat of the first spectrum delivered after one or more
-spectra were dropped. ``m_axis_tuser[1]`` (error) is set, with TLAST, on the
-last beat written of an aborted spectrum.
-
-The output FIFO holds 1536 beats. A spectrum is admitted when its first output
-beat arrives if at least 1024 FIFO entries are free, counting a beat held in
-the serializer as used. A spectrum that is not admitted is discarded whole and
-counted. An aborted spectrum that had written no beat leaves nothing.
+part in the high half, both two's complement. Everything seen at the ports and
+registers is given in the Quahog-RFI interface document, and each unit's
+pipeline and tables in its own unit document.
 
 Weights
 -------
@@ -128,9 +80,17 @@ marks stay pending, so they ride on the next capture.
 Slot k's windows are spectra kP + mN_int to kP + (m+1)N_int - 1, P = N_int/32,
 counted from the schedule's restart. A window's start mark is set for its first
 spectrum and its close mark for its last.
-The schedule restarts when the block is enabled and at the first boundary after
-N_int is changed. A restart discards every open window without a close, counts
-each as short, and opens slot k's next window at spectrum kP.
+Every boundary counts as one spectrum of the schedule, whether or not the
+spectrum is later aborted or lost to an overrun. The schedule restarts at the
+first boundary after the block is enabled and at the first boundary after N_int
+is changed, and that boundary starts spectrum 0. A restart discards every open
+window without a close or an outcome and opens slot k's next window at
+spectrum kP.
+
+The marks carried by the half handed over at a boundary are not attached to
+the capture that begins at the same boundary, so no mark acts twice. A framing
+error after the last beat of a complete spectrum aborts nothing. That spectrum
+keeps its output and its capture, and the error is counted.
 
 Covariance
 ----------
@@ -150,7 +110,12 @@ the magnitudes of both parts. The OR is kept per slot from its latest
 accumulation, so a close without a snapshot in its half reports the right value.
 The ACM writes the closing slot again only after ``qh_sched`` reports that
 every reader that must finish first has done so (the decision not to solve, or
-the end of the solver's 33 row reads). After a close the slot's 33 rows stay readable until the next pass writes the
+the end of the solver's 33 row reads). It also waits while the export of the
+slot's latest close is still reading rows, for at most 1,024 cycles from the
+close. Normally the next write to the slot comes a spectrum later and finds
+the export done. When a close and a start are pending together, the wait falls
+inside the pass and can cost an ACM overrun at the next boundary, but the
+export record stays complete. After a close the slot's 33 rows stay readable until the next pass writes the
 slot. A read after that returns the stale flag.
 
 Solve and commit
@@ -186,73 +151,3 @@ weight read of that channel takes its unwritten rows from staging. Every
 spectrum therefore uses all old or all new weights and shift of a channel. The
 BF's weight read always wins a RAM port. Loading a channel sets its loaded bit.
 
-Host address map
-----------------
-
-The AXI4-Lite port decodes a 20-bit byte address. Every access is a 32-bit
-word. Reads of the memory windows wait for a free RAM cycle, so their latency
-varies. Writes to the memory windows, and accesses to unmapped addresses,
-return SLVERR.
-
-=================== ===================== ====================================
-range               contents              word at offset
-=================== ===================== ====================================
-0x00000 to 0x00FFF  registers             see the register map
-0x40000 to 0x7FFFF  quiescent weights     channel*256 + beam*32 + input
-0x80000 to 0x8FFFF  projected weights     bank*8192 + slot*256 + beam*32 + input
-0x90000 to 0x903FF  shift table           channel
-0x90400 to 0x904FF  bank shift words      bank*32 + slot
-0xA0000 to 0xA3FFF  warm-start Q          slot*128 + column*32 + element
-=================== ===================== ====================================
-
-A weight reads as real part in bits 11:0 and imaginary part in bits 27:16, sign
-extended to bits 15:12 and 31:28. A warm-start Q element reads as 16+16.
-
-Counters and interrupts
------------------------
-
-Every event counter is 32 bits and saturates at 2^32 - 1. A write of any value
-to a counter clears it. When an event arrives in the cycle a clear takes
-effect, the counter reads 1 afterwards. Interrupt status bits are set by events
-and cleared by writing one. An event in the cycle its bit is cleared leaves the
-bit set. ``irq`` is high while any enabled status bit is set.
-
-Host memory
------------
-
-The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
-4 KB boundary, ID 0 for weight-load reads and ID 1 for export writes.
-
-Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
-Bits 39:0 of the first 64-bit word are the address of the channel's 1032-byte
-weight set (8-byte aligned) and bits 7:0 of the second word are the channel.
-The ring holds ``RING_SIZE`` entries. The host advances ``RING_TAIL`` past the
-entries it has written and the block advances ``RING_HEAD`` past each entry
-whose group has been handed to the weight store. Enabling the ring sets
-``RING_HEAD`` to zero. The ring runs while it is enabled and head differs from
-tail, one channel at a time. A read response other than OKAY, on a descriptor
-or on weight data, stops the ring with the channel uncommitted, sets the ring
-error status and raises its interrupt. The ring stays stopped until it is
-disabled and enabled again.
-
-A covariance export record for slot s is placed at ``EXPORT_BASE + s * 8192``.
-It holds 530 beats of 64 bits, written in order, the status beat last.
-
-====== ========================================================================
-beat   contents
-====== ========================================================================
-0      header: slot in 4:0, generation in 15:8, snapshot count in 30:16,
-       clipped count in 46:32, record sequence number in 63:48
-1-528  entry n - 1 of the triangle, real part in 31:0, imaginary part in 63:32
-529    status: bit 0 complete, bit 1 truncated, sequence number in 63:48
-====== ========================================================================
-
-A slot with its export enabled is exported at every ``EXPORT_PERIOD``-th close
-(a period of 0 or 1 exports every close). An export that is due while the write
-side is busy is skipped and counted. If the first burst address is not accepted
-within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
-that burst is then sent with write strobes off, and the export is skipped and
-counted with no further burst. If the ACM's next pass reaches the slot before
-every row has been read, the remaining beats go out with strobes off and the
-status beat marks the record truncated. A write response other than OKAY is
-counted and raises an interrupt.

@@ -88,6 +88,8 @@ module qh_acm
       .close_valid     (close.valid),
       .close_info      (close.info),
       .close_done      (close.done),
+      .export_hold     (close.export_hold),
+      .export_slot     (close.export_slot),
       .fresh           (fresh),
       .readable        (readable)
   );

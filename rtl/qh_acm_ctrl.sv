@@ -27,6 +27,8 @@ module qh_acm_ctrl
     output logic                         close_valid,
     output close_info_t                  close_info,
     input  logic                         close_done,
+    input  logic                         export_hold,
+    input  slot_t                        export_slot,
     output logic         [ NumSlots-1:0] fresh,
     output logic         [ NumSlots-1:0] readable
 );
@@ -134,9 +136,12 @@ module qh_acm_ctrl
 
   // a slot is written again only after its close is released
   assign outstanding = close_valid_q || close_wait_q;
+  // the export's hold is bounded by the dma, so a stalled bus cannot stop the pass for long
   assign work_free = !(outstanding && close_slot_q == work_slot_q)
+      && !(export_hold && export_slot == work_slot_q)
       && !(arm_q && arm_slot_q == work_slot_q);
   assign next_free = !(outstanding && close_slot_q == next_slot_q)
+      && !(export_hold && export_slot == next_slot_q)
       && !(arm_q && arm_slot_q == next_slot_q);
   assign can_emit = !outstanding && !arm_q;
 

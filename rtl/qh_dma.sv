@@ -43,7 +43,7 @@ module qh_dma
     input  logic                      m_axi_rlast,
 
     qh_wload_if.dma wload,
-    qh_close_if.sink close,
+    qh_close_if.exporter close,
     qh_acc_rd_if.requester acc,
     qh_dma_csr_if.dma csr
 );

@@ -26,8 +26,8 @@ module qh_dma_checker
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
 
-  function automatic logic crosses_page(logic [AxiAddrWidth-1:0] addr, logic [7:0] len);
-    return ({1'b0, addr[11:0]} + 13'((32'(len) + 1) * BeatBytes)) > 13'(PageBytes);
+  function automatic logic crosses_page(logic [11:0] offset, logic [7:0] len);
+    return ({1'b0, offset} + 13'((32'(len) + 1) * BeatBytes)) > 13'(PageBytes);
   endfunction
 
   // address channels hold until taken
@@ -55,42 +55,46 @@ module qh_dma_checker
   aw_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid |-> m_axi_awlen < 8'(AxiMaxBurst) && !crosses_page(
-      m_axi_awaddr, m_axi_awlen
+      m_axi_awaddr[11:0], m_axi_awlen
   ));
   ar_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> m_axi_arlen < 8'(AxiMaxBurst) && !crosses_page(
-      m_axi_araddr, m_axi_arlen
+      m_axi_araddr[11:0], m_axi_arlen
   ));
 
-  // wlast on the beat the burst length calls for, one burst open on w at a time
-  logic [7:0] open_len;
-  logic burst_open;
+  // wlast on the beat the burst length calls for; w may trail aw by two bursts
+  logic [1:0][7:0] aw_lengths;
+  logic [1:0] aw_pending;
   logic [7:0] w_beat;
   logic aw_take;
   logic w_take;
+  logic w_done;
   assign aw_take = m_axi_awvalid && m_axi_awready;
   assign w_take  = m_axi_wvalid && m_axi_wready;
+  assign w_done  = w_take && m_axi_wlast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_len <= '0;
-      burst_open <= 1'b0;
+      aw_lengths <= '0;
+      aw_pending <= '0;
       w_beat <= '0;
     end else begin
+      aw_pending <= aw_pending + 2'(aw_take) - 2'(w_done);
+      if (w_done) aw_lengths[0] <= aw_lengths[1];
       if (aw_take) begin
-        open_len   <= m_axi_awlen;
-        burst_open <= 1'b1;
-      end else if (w_take && m_axi_wlast) burst_open <= 1'b0;
+        if (aw_pending - 2'(w_done) == 2'd0) aw_lengths[0] <= m_axi_awlen;
+        else aw_lengths[1] <= m_axi_awlen;
+      end
       if (w_take) w_beat <= m_axi_wlast ? 8'd0 : w_beat + 8'd1;
     end
   end
 
   wlast_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-    w_take |-> burst_open && m_axi_wlast == (w_beat == open_len));
-  aw_after_w :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !burst_open);
+    w_take |-> aw_pending != 2'd0 && m_axi_wlast == (w_beat == aw_lengths[0]));
+  aw_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> aw_pending != 2'd2 || w_done);
 
   // one read burst at a time
   logic read_open;

@@ -5,7 +5,10 @@ module qh_dma_export
     input logic rst_n,
 
     // settings and events
+    // verilator lint_off UNUSEDSIGNAL
+    // records sit on 8 KB boundaries, so the low bits are ignored
     input  logic [AxiAddrWidth-1:0] export_base,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [    NumSlots-1:0] export_enable,
     input  logic [             7:0] export_period,
     input  logic [            15:0] aw_timeout,
@@ -32,7 +35,7 @@ module qh_dma_export
     output logic       bready,
     input  logic [1:0] bresp,
 
-    qh_close_if.sink close,
+    qh_close_if.exporter   close,
     qh_acc_rd_if.requester acc
 );
 
@@ -46,6 +49,10 @@ module qh_dma_export
   localparam int unsigned OutstandingWidth = 6;
   localparam logic [1:0] RespOkay = 2'b00;
 
+  // long enough for a record on an idle bus, short against a spectrum
+  localparam int unsigned HoldLimit = 1024;
+  localparam int unsigned HoldWidth = $clog2(HoldLimit + 1);
+
   typedef enum logic [2:0] {
     StIdle,
     StAddr,
@@ -55,7 +62,10 @@ module qh_dma_export
   } state_e;
 
   state_e state;
+  // the export has no use for the magnitude OR
+  // verilator lint_off UNUSEDSIGNAL
   close_info_t info;
+  // verilator lint_on UNUSEDSIGNAL
   logic [15:0] sequence_number;
   logic [BurstWidth-1:0] burst;
   logic [RecordBeatWidth-1:0] record_beat;
@@ -132,6 +142,21 @@ module qh_dma_export
       end
     end
   end
+
+  // the acm waits for the rows of a slot that it would overwrite in the same pass
+  logic [HoldWidth-1:0] hold_cycles;
+  logic rows_read;
+  assign rows_read = buffer_valid && buffer_row == tri_row_idx_t'(TriRows - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_cycles <= '0;
+    else if (state == StIdle) hold_cycles <= '0;
+    else if (hold_cycles != HoldWidth'(HoldLimit)) hold_cycles <= hold_cycles + 1'b1;
+  end
+
+  assign close.export_hold = (state == StAddr || state == StData) && !rows_read && !truncated &&
+      !timed_out && hold_cycles != HoldWidth'(HoldLimit);
+  assign close.export_slot = info.slot;
 
   // record sequencing
   logic all_responses;

@@ -26,6 +26,10 @@ module tb_qh_acm;
   qh_matrix_if matrix ();
   qh_tri_if triangle ();
 
+  // the bench's export reader never holds the pass
+  assign close.export_hold = 1'b0;
+  assign close.export_slot = '0;
+
   qh_acm u_acm (
       .clk       (clk),
       .rst_n     (rst_n),
