@@ -1,6 +1,97 @@
 Quahog-RFI interface
 ====================
 
+The block is seen through a sample stream in, a beam stream out, an AXI4-Lite
+register port and an AXI4 master for weight loads and covariance export. This
+document gives everything seen at those ports and in the registers.
+
+Ports
+-----
+
+The block has one clock and one reset. Every other port belongs to one of four
+AMBA interfaces, and each follows its protocol's rules for valid, ready and
+stable payload.
+
+====================== ====== ====== =====================================================
+port                   dir    width  use
+====================== ====== ====== =====================================================
+``clk``                in     1      600 MHz clock, every register on its rising edge
+``rst_n``              in     1      synchronous reset, active low
+``s_axis_tvalid``      in     1      sample beat offered
+``s_axis_tready``      out    1      high in every cycle out of reset
+``s_axis_tdata``       in     128    eight samples of 8+8 bits
+``s_axis_tuser``       in     9      channel in 7:0, sos in 8
+``m_axis_tvalid``      out    1      beam beat offered
+``m_axis_tready``      in     1      beam beat taken
+``m_axis_tdata``       out    64     two beams of 16+16 bits
+``m_axis_tlast``       out    1      last beat of a spectrum
+``m_axis_tuser``       out    2      drop flag in 0, error flag in 1
+``s_axil_*``           in/out        AXI4-Lite slave, 20-bit address, 32-bit data
+``m_axi_*``            in/out        AXI4 master, 40-bit address, 64-bit data, 4-bit ID
+``irq``                out    1      level interrupt
+====================== ====== ====== =====================================================
+
+Reset
+-----
+
+While ``rst_n`` is low no port accepts a transfer and every valid and ready
+output is low. ``irq`` is a register and is low from the first clock edge with
+``rst_n`` low. In the first cycle after ``rst_n`` rises every
+port accepts a transfer. Reset clears every register, counter and table, every
+channel becomes unloaded, every slot unmapped, and the output FIFO empty.
+Anything in flight is lost: an AXI burst under way is abandoned without its
+remaining beats, so the system must reset the interconnect with the block.
+
+Input stream
+------------
+
+Each ``s_axis`` beat carries eight samples of 8+8 bits, sample j in bits
+16j+15 to 16j. ``s_axis_tuser[7:0]`` is the channel and ``s_axis_tuser[8]`` is
+sos. A channel takes four consecutive accepted beats, and beat b carries inputs
+8b to 8b+7. A spectrum is channels 0 to 255 in order, 1024 beats, with sos on
+channel 0 beat 0 only. ``s_axis_tready`` is high in every cycle out of reset.
+
+Framing
+~~~~~~~
+
+Ingest checks every accepted beat against the position it expects. The
+following are framing errors, each with its own counter.
+
+============== =====================================================================
+kind           condition
+============== =====================================================================
+early sos      sos with channel 0 while a spectrum is in progress and not complete
+missing sos    a beat without sos where channel 0 beat 0 of a new spectrum is expected
+channel        a beat whose channel differs from the expected one, or sos with a
+               nonzero channel
+============== =====================================================================
+
+A framing error aborts the spectrum in progress. An early sos is itself a
+well-framed sos, so it is also a boundary and starts the next spectrum. After
+any other error, beats are discarded until the next sos with channel 0. Beats
+before the first sos after reset are discarded without an error. An aborted
+spectrum is not captured for covariance.
+
+Beam output
+-----------
+
+Each channel leaves as four ``m_axis`` beats. Beat m carries beam 2m in bits
+31:0 and beam 2m+1 in bits 63:32, each 16+16. A beam sum over the 32 inputs is
+shifted right by the beam's shift s (0 to 15). For s > 0, 2^(s-1) is added
+before an arithmetic shift (round half up). The result saturates to
+[-32768, 32767] on each part. A channel whose quiescent weights have not been
+loaded since reset outputs zero.
+
+``m_axis_tlast`` marks the last beat of a spectrum. ``m_axis_tuser[0]`` (drop)
+is set on the first beat of the first spectrum delivered after one or more
+spectra were dropped. ``m_axis_tuser[1]`` (error) is set, with TLAST, on the
+last beat written of an aborted spectrum.
+
+The output FIFO holds 1536 beats. A spectrum is admitted when its first output
+beat arrives if at least 1024 FIFO entries are free, counting a beat held in
+the serializer as used. A spectrum that is not admitted is discarded whole and
+counted. An aborted spectrum that had written no beat leaves nothing.
+
 AXI4-Lite
 ---------
 
@@ -292,3 +383,112 @@ range               contents           access
 
 The word layout of each window is given in the specification, section Host
 address map.
+
+Host address map
+----------------
+
+The AXI4-Lite port decodes a 20-bit byte address. Every access is a 32-bit
+word. Reads of the memory windows wait for a free RAM cycle, so their latency
+varies. Writes to the memory windows, and accesses to unmapped addresses,
+return SLVERR.
+
+=================== ===================== ====================================
+range               contents              word at offset
+=================== ===================== ====================================
+0x00000 to 0x00FFF  registers             see the register map
+0x40000 to 0x7FFFF  quiescent weights     channel*256 + beam*32 + input
+0x80000 to 0x8FFFF  projected weights     bank*8192 + slot*256 + beam*32 + input
+0x90000 to 0x903FF  shift table           channel
+0x90400 to 0x904FF  bank shift words      bank*32 + slot
+0xA0000 to 0xA3FFF  warm-start Q          slot*128 + column*32 + element
+=================== ===================== ====================================
+
+A weight reads as real part in bits 11:0 and imaginary part in bits 27:16, sign
+extended to bits 15:12 and 31:28. A warm-start Q element reads as 16+16.
+
+Counters and interrupts
+-----------------------
+
+Every event counter is 32 bits and saturates at 2^32 - 1. A write of any value
+to a counter clears it. When an event arrives in the cycle a clear takes
+effect, the counter reads 1 afterwards. Interrupt status bits are set by events
+and cleared by writing one. An event in the cycle its bit is cleared leaves the
+bit set. ``irq`` is high while any enabled status bit is set.
+
+Out of reset every slot is unmapped, uses quiescent weights, has bank 0 active
+and has no warm start. The warm-start window reads the stored Q of a slot
+whether or not it is valid.
+
+Host memory
+-----------
+
+The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
+4 KB boundary, ID 0 for weight-load reads and ID 1 for export writes.
+
+Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
+Bits 39:0 of the first 64-bit word are the address of the channel's 1032-byte
+weight set (8-byte aligned) and bits 7:0 of the second word are the channel.
+The ring holds ``RING_SIZE`` entries. The host advances ``RING_TAIL`` past the
+entries it has written and the block advances ``RING_HEAD`` past each entry
+whose group has been handed to the weight store. Enabling the ring sets
+``RING_HEAD`` to zero. The ring runs while it is enabled and head differs from
+tail, one channel at a time. A read response other than OKAY, on a descriptor
+or on weight data, stops the ring with the channel uncommitted, sets the ring
+error status and raises its interrupt. The ring stays stopped until it is
+disabled and enabled again.
+
+A covariance export record for slot s is placed at ``EXPORT_BASE + s * 8192``.
+It holds 530 beats of 64 bits, written in order, the status beat last.
+
+====== ========================================================================
+beat   contents
+====== ========================================================================
+0      header: slot in 4:0, generation in 15:8, snapshot count in 30:16,
+       clipped count in 46:32, record sequence number in 63:48
+1-528  entry n - 1 of the triangle, real part in 31:0, imaginary part in 63:32
+529    status: bit 0 complete, bit 1 truncated, sequence number in 63:48
+====== ========================================================================
+
+A slot with its export enabled is exported at every ``EXPORT_PERIOD``-th close
+of that slot, whatever the close's outcome (a period of 0 or 1 exports every
+close). The header's generation is the window's. The sequence number is global
+and is used up by every record that is started on the bus, including one whose
+first address timed out. A truncated record has status bit 0 clear and bit 1
+set, and it counts as done as well as truncated. An export that is due while the write
+side is busy is skipped and counted. If the first burst address is not accepted
+within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
+that burst is then sent with write strobes off, and the export is skipped and
+counted with no further burst. If the ACM's next pass reaches the slot before
+every row has been read, the remaining beats go out with strobes off and the
+status beat marks the record truncated. A write response other than OKAY is
+counted and raises an interrupt.
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two requests can meet on one register or
+resource in the same cycle or while one is in progress.
+
+============================================ ====================================================
+requests                                     outcome
+============================================ ====================================================
+counter event and a write that clears it     the counter reads 1 afterwards
+interrupt event and a write of one to clear  the status bit stays set
+table write and the boundary that applies    the write lands in the shadow after the copy, so it
+a committed shadow                           waits for the next commit
+table commit in the cycle of an sos          the commit applies at the next sos
+AXI4-Lite read and write of one register     either order, the read returns the old or new value
+host memory-window read and BF weight read   the BF read wins, the host read waits for a free cycle
+weight-load group and ingest inside the      the group waits until the channel's four beats have
+channel                                      passed, so each spectrum sees all old or all new
+weight-load group and the projector lock     the group waits until the projector's last quiescent
+                                             read, and a commit already requested still applies
+remap and commit at one boundary             the remap is applied first, so the commit is
+                                             discarded and counted
+export due while a record is being written   the new export is skipped and counted
+export reads and the next ACM pass           the pass waits up to 1,024 cycles from the close,
+                                             then remaining beats go with strobes off and the
+                                             record is marked truncated
+ring enabled again while a load is under way software must wait for RING_BUSY low first
+============================================ ====================================================
+

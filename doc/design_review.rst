@@ -1,0 +1,170 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked only from the requirements and the plan. A second reading of the
+plan and the requirements raised further cases. Each row gives the failing case
+as found, its severity, the fix carried into the design, and the test that
+covers it. A row whose test has not been written says so.
+
+Findings on the plan
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A framing abort or ACM overrun on the spectrum that starts a slot's
+       window leaves no start tag, so the next snapshot is added to the old
+       window's sums and the close solves stale data. A lost close mark skips
+       the solve silently.
+     - Data corruption
+     - Start and close marks stay pending in ``qh_sched`` until a half that
+       carries them reaches the ACM. A close without a snapshot is carried out
+       as a readout, and a close pending with a start reads out first.
+     - TEST_1
+   * - 2
+     - A one-entry-wide triangle RAM needs 528 cycles to fill, more than the
+       accumulator read port has free in a spectrum with 32 slots, so the next
+       window's start overwrites rows before they are read.
+     - Data corruption
+     - Triangle rows hold 16 entries, and ``qh_bfp`` reads the 33 rows in
+       consecutive cycles ahead of the pass.
+     - TEST_2
+   * - 3
+     - With export reads only in free cycles, an export reaches about row 25
+       before the next pass overwrites the slot, even on an idle bus.
+     - Target missed
+     - Export row reads go ahead of the pass into a row buffer, so truncation
+       needs a stalled bus.
+     - TEST_3
+   * - 4
+     - A reload of a nulled channel with a new shift applies that shift to old
+       projected weights until the next commit.
+     - Data corruption
+     - A shift word per {bank, slot}, written by the projector and chosen with
+       the latched bank bits.
+     - TEST_4
+   * - 5
+     - A weight group for a channel lands between the projector's two reads of
+       it, so w' mixes old and new weights and the null leaks.
+     - Data corruption
+     - The projector locks its channel from its first quiescent read to its
+       last. A group for a locked channel waits.
+     - TEST_5
+   * - 6
+     - A slot mapped to a channel never loaded projects leftover RAM contents
+       and sets use-projected.
+     - Data corruption
+     - A solve of an unloaded channel commits rank 0.
+     - TEST_6
+   * - 7
+     - An all-zero window gives rank 4 and zero columns as the warm start, so
+       the slot never nulls again.
+     - Data corruption
+     - A column at or below the collapse fraction is dropped (zero included),
+       rank needs lambda > 0 and lambda > alpha sigma^2, a zero matrix gives
+       rank 0 without iterating, and a solve that keeps no column invalidates
+       the warm start.
+     - TEST_7
+   * - 8
+     - A commit and a remap at the same boundary let the old channel's
+       projected weights run on the new channel, and a solve in flight writes
+       the old channel's warm start.
+     - Data corruption
+     - The remap is applied first at a boundary, and the warm-start write
+       checks the slot generation.
+     - TEST_8
+   * - 9
+     - Projected weights can exceed the largest quiescent element and saturate
+       in 12 bits, and small quiescent weights lose the null to rounding.
+     - Target missed
+     - The projector scales each beam's w' into the top octave of 12 bits and
+       compensates in the bank shift word.
+     - TEST_9
+   * - 10
+     - With 128 entries of FIFO slack, ready low for 200 of every 1,000 cycles
+       drops spectra.
+     - Target at risk
+     - The output FIFO holds 1536 entries, one spectrum plus 512.
+     - TEST_10
+   * - 11
+     - Unmapped slots raise their failure counts, so stale interrupts fire for
+       slots that were never in use.
+     - Minor
+     - An unmapped close is counted but is not a failure, and a remap clears
+       the count.
+     - TEST_11
+   * - 12
+     - An early sos on a channel boundary at one beat a cycle needs two FIFO
+       writes in one cycle.
+     - Minor
+     - The serializer holds the latest beat and marks it with TLAST and the
+       error flag on an abort.
+     - TEST_12
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - An export whose first address is not accepted in time is skipped, but
+       withdrawing AWVALID or sending no data after a late acceptance breaks
+       the AXI handshake and can hang the interconnect.
+     - Hang
+     - The address is held until accepted, that burst is sent with strobes
+       off and a correct WLAST, and the export is counted as skipped with no
+       further burst.
+     - TEST_13
+   * - 14
+     - With the input stopped during a solve, the projector's lock waits for a
+       commit that needs a boundary, while the host waits for the ring, which
+       waits for the lock.
+     - Hang
+     - The lock is released after the projector's last quiescent read. A
+       commit already requested still applies.
+     - TEST_14
+   * - 15
+     - With the previous spectrum's last beat still in the serializer's hold,
+       a spectrum admitted with exactly 1,024 free entries overflows by one
+       beat if output ready stays low.
+     - Data corruption
+     - The admission test counts an occupied hold as a used entry.
+     - TEST_15
+   * - 16
+     - A late close has no magnitude OR of its own slot, so ``qh_bfp`` can pick
+       too small an exponent and overflow the mantissas.
+     - Data corruption
+     - The ACM keeps each slot's OR from its latest accumulation and reports
+       it with the close.
+     - TEST_16
+   * - 17
+     - Marks cleared when the ACM reaches the slot are still pending when the
+       next spectrum's tags are recorded, so a start or close is applied to two
+       spectra.
+     - Data corruption
+     - Marks are attached when a capture begins and cleared when that half is
+       handed over. An aborted half leaves them pending.
+     - TEST_17
+   * - 18
+     - A dropped column replaced by the same basis vector every iteration keeps
+       a large Rayleigh quotient, Sigma lambda exceeds the trace, sigma^2 floors
+       at zero and a noise column passes the rank test.
+     - Data corruption
+     - A substituted basis vector is orthogonalized against the other columns
+       and normalized before R·V, and lambda is summed over kept columns only.
+     - TEST_18
