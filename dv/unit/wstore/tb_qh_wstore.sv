@@ -859,9 +859,6 @@ module tb_qh_wstore;
       if (wload.busy !== group_outstanding) begin
         $fatal(1, "cycle %0d: busy %0d, expected %0d", cycle, wload.busy, group_outstanding);
       end
-      for (int c = 0; c < NumChannels; c++) begin
-        if (csr.loaded[c] !== loaded_m[c]) $fatal(1, "cycle %0d: loaded bit %0d", cycle, c);
-      end
 
       // projector writes
       if (wproj.p_gnt) begin

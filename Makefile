@@ -1,0 +1,83 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TOP_F := rtl/qh_top.f
+CHECK_F := rtl/qh_checkers.f
+ASAP7_F := rtl/asap7/models.f
+TB_CFLAGS := -O2 -std=c++17
+SIM_FLAGS := --assert --x-assign unique --x-initial unique
+UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth pnr clean
+
+all: lint elab test
+
+# lint: both shipped builds, Verilator -Wall and slang
+lint: lint-sim lint-asap7
+
+lint-sim:
+	$(VERILATOR) --lint-only -Wall --top-module qh_top -f $(TOP_F) -f $(CHECK_F) syn/lint.vlt
+	$(SLANG) -q --top qh_top -f $(TOP_F) -f $(CHECK_F)
+
+lint-asap7:
+	$(VERILATOR) --lint-only -Wall -DQH_ASAP7 --top-module qh_top -f $(TOP_F) -f $(ASAP7_F) -f $(CHECK_F) syn/lint.vlt
+	$(SLANG) -q -DQH_ASAP7 --top qh_top -f $(TOP_F) -f $(ASAP7_F) -f $(CHECK_F)
+
+# elab: yosys reads the whole design and must find no latch, loop or bad net
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# test: unit benches, then the top-level list
+test: unit-tests top-tests
+
+unit-tests: $(addprefix $(BUILD)/unit/,$(addsuffix /passed,$(UNIT_TESTS)))
+
+$(BUILD)/unit/%/passed: FORCE
+	mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) --binary --timing -Wno-fatal $(SIM_FLAGS) -j $(JOBS) \
+	  -f dv/unit/$*/files.f --top-module tb_qh_$* -Mdir $(BUILD)/unit/$*/obj >$(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/obj/Vtb_qh_$* +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/unit/$*/run.log
+	grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log
+	touch $@
+
+TOP_BIN := $(BUILD)/top/obj/Vqh_top
+
+$(TOP_BIN): FORCE
+	mkdir -p $(BUILD)/top
+	$(VERILATOR) --cc --exe --build -Wno-fatal $(SIM_FLAGS) -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" \
+	  --top-module qh_top -f $(TOP_F) -f $(CHECK_F) -f dv/tb/files.f \
+	  -Mdir $(BUILD)/top/obj -o Vqh_top >$(BUILD)/top/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
+
+top-tests: $(TOP_BIN)
+	scripts/run_tests dv/tb/tests.list $(TOP_BIN) $(BUILD)/top
+
+# the 4,096-spectrum solver targets, about 6 million cycles each
+test-long: $(TOP_BIN)
+	TEST_TIMEOUT=3600 scripts/run_tests dv/tb/tests_long.list $(TOP_BIN) $(BUILD)/top-long
+
+mutants:
+	scripts/mutants run
+
+mutants-ci:
+	units=$$(grep -vE '^\s*(#|$$)' dv/mutants/ci_units || true); \
+	if [ -z "$$units" ]; then echo "mutants-ci: no units in dv/mutants/ci_units"; else scripts/mutants run $$units; fi
+
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/synth
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
