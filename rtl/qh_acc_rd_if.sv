@@ -1,4 +1,3 @@
-// bfp or dma export to acm: accumulator row reads that go ahead of the pass
 interface qh_acc_rd_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// ingest to bf: accepted beats, presented once, registered
 interface qh_beat_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// bf to regs: output events
 interface qh_bf_csr_if;
   logic drop;
   logic sent;

@@ -1,4 +1,3 @@
-// acm to sched, bfp and dma: a window has closed and its sums are readable
 interface qh_close_if;
   import qh_pkg::*;
 

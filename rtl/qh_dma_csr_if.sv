@@ -1,4 +1,3 @@
-// regs to dma: descriptor ring, export settings and bus events
 interface qh_dma_csr_if;
   import qh_pkg::*;
 

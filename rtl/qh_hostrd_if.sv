@@ -1,4 +1,3 @@
-// regs to a memory owner: read window, one request outstanding, word addressed
 interface qh_hostrd_if #(
     parameter int unsigned AddrWidth = 16
 );

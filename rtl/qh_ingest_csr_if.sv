@@ -1,4 +1,3 @@
-// regs to ingest: slot table, clip counters and framing events
 interface qh_ingest_csr_if;
   import qh_pkg::*;
 

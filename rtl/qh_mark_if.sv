@@ -1,4 +1,3 @@
-// sched to ingest: pending window marks, and which of them a handed-over half carried
 interface qh_mark_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// bfp to mgs: the triangle RAM holds a closed window in block floating point
 interface qh_matrix_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// sched to wstore: stale slots return to quiescent weights at the next boundary
 interface qh_revert_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// regs to sched: schedule and policy settings, outcomes and per-slot status
 interface qh_sched_csr_if;
   import qh_pkg::*;
 

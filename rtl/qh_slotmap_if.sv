@@ -1,4 +1,3 @@
-// ingest to sched, wstore and mgs: the active slot table as it stands
 interface qh_slotmap_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// ingest to acm: snapshot half hand-over and the read port into the acm's half
 interface qh_snap_if;
   import qh_pkg::*;
 

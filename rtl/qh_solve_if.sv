@@ -1,4 +1,3 @@
-// sched to bfp: start a solve on a slot whose close is being read out
 interface qh_solve_if;
   import qh_pkg::*;
 

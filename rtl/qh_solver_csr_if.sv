@@ -1,4 +1,3 @@
-// mgs and proj to regs: solve results and requantization events
 interface qh_solver_csr_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// mgs to proj: the kept columns of Q are in the vector engine's Q file
 interface qh_subspace_if;
   import qh_pkg::*;
 

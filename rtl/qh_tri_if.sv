@@ -1,4 +1,3 @@
-// mvu to bfp: triangle RAM read port, one 16-entry row per read
 interface qh_tri_if;
   import qh_pkg::*;
 

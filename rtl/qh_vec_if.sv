@@ -1,4 +1,3 @@
-// mgs and proj to mvu: one vector operation per command, results in command order
 interface qh_vec_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// dma to wstore: one channel staged at a time, then written as one group
 interface qh_wload_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// proj to wstore: channel lock, quiescent reads, idle-bank writes and the commit
 interface qh_wproj_if;
   import qh_pkg::*;
 

@@ -1,4 +1,3 @@
-// bf to wstore: one weight row read per beat, fixed latency, never refused
 interface qh_wread_if;
   import qh_pkg::*;
 

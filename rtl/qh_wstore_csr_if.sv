@@ -1,4 +1,3 @@
-// wstore to regs: commit outcomes and load completions
 interface qh_wstore_csr_if;
   import qh_pkg::*;
 
