@@ -125,9 +125,9 @@ At a close ``qh_sched`` applies these rules in order, and each outcome is
 counted: an unmapped slot, or a window whose generation differs from the slot's
 current generation or that is otherwise short, is not solved; a window whose
 clipped-snapshot count exceeds the clip limit is not solved; a close that finds
-the solver busy is an overrun and is not solved. Every outcome except an
-unmapped slot raises the slot's consecutive-failure count, and an applied
-commit clears it. When the count reaches the stale limit (a limit of zero
+the solver busy is an overrun and is not solved. Every outcome other than
+solved and unmapped raises the slot's consecutive-failure count, and an
+applied commit clears it. When the count reaches the stale limit (a limit of zero
 disables the rule), the slot returns to quiescent weights at the next boundary
 and the stale interrupt is raised.
 

@@ -368,3 +368,181 @@ Assumptions
   alpha 4, collapse 1/4096, tolerance 0, four columns and eight iterations.
 * Window close, for the latency target, is the boundary that ends the window's
   last spectrum.
+
+Design review cases
+-------------------
+
+The second-reading cases of the design review on the window marks, the close
+readout, the collapse rule and the projector's lock have tests of their own in
+``dv/tb/tests_review.cpp``. They reuse the solver flow and the covariance bench
+above, run in ``make test`` and simulate 1.2 to 3.1 million cycles each. Where
+a check below names -40 dB, the suppression target is held on the
+1,024-spectrum window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - review_load_input_stopped
+     - Slot 0 on channel 77 with the inr25 scenario at N_int 1024. The input
+       stops in the second spectrum after the close, after channel 150, with
+       ``STATUS.SOLVER_BUSY`` high. Once the solve is done and 4,000 more cycles
+       have passed, channel 77 is reloaded with its beams rotated. With the
+       input still stopped, ``RING_HEAD`` must pass the load, the group must be
+       counted and read back from the quiescent window, and the solver must stay
+       busy with no commit applied. At the first boundary after the restart the
+       commit applies, every later spectrum of the channel is bit-exact on the
+       projected bank, and the projection is that of the set in force before the
+       load.
+   * - review_marks_reverse_map
+     - Slots 0 to 31 on channels 31 down to 0, so that ingest captures slot 31
+       first and the ACM reaches it last. N_int 1024 at the nominal rate, export
+       on every slot: 32 records in slot order, each exact with 1,024
+       snapshots, 32 solved closes, no overrun outcome, no ACM overrun, and no
+       export skipped or truncated.
+   * - review_collapse_rank
+     - Four columns, ``SOLVER_COLLAPSE`` 1 and alpha 4, first on the inr40
+       scenario in slot 0, then after a reset on the inr25 scenario in slot 1.
+       Each solve must give rank 1 in ``SLOT_RESULT`` and hold -40 dB, the
+       invariant and the look gain. The warm-start columns that were written
+       must be orthonormal, with exactly one on the interferer, and at 25 dB
+       all four must have been written.
+   * - review_late_close_or
+     - Slot 0 on channel 140 carries slot 1's samples divided by 16 (2^-8 in
+       power), slot 1 on channel 77 the inr25 scenario, and slot 1's closing
+       spectrum 1055 is aborted by a channel error at channel 200. Both records
+       must be exact, slot 1's window must hold 1,023 snapshots ending with
+       spectrum 1054, and the solve must give rank 1 and hold -40 dB, the
+       invariant and the look gain.
+
+A column dropped in the last iteration is not written to the warm start, and
+the words of a slot never written hold random contents from reset, so a written
+column is recognised by its unit norm. At 40 dB INR a noise column can still
+collapse through rounding, because its leftover overlap with the interferer is
+multiplied by about 3e5, so only the 25 dB solve must keep every column. The
+fixed basis of the solver cannot be seen at the ports, so the interferer is not
+placed on a basis vector. At either power any basis vector that is not nearly
+orthogonal to the interferer collapses in the first iteration at this fraction,
+so the case arises without it.
+
+Host port, interrupt and reset tests
+------------------------------------
+
+The tests in ``dv/tb/tests_regs.cpp`` check the AXI4-Lite port, the register
+map, the memory windows, the interrupt sources and the reset against the
+interface document (sections AXI4-Lite and Registers) and the specification
+(sections Host address map, Counters and interrupts, and Host memory). A
+monitor records the cycle of every AXI4-Lite handshake, the rise of
+``s_axil_bvalid`` and ``s_axil_rvalid``, and every edge of ``irq``. The master
+always drives a full strobe and zero prot, so the same monitor forces a partial
+``s_axil_wstrb`` or a nonzero prot onto the pins ahead of the clock edge where
+a test asks for one. A test collects every deviation and fails at its end with
+all of them in the log.
+
+Collisions of an event with its clear are placed from the documented timing
+alone. A clear is issued with address and data in one cycle, and the cycle in
+which it is carried out is taken as the one before ``s_axil_bvalid`` rises. The
+cycle in which an event reaches a counter is the first address-handshake cycle
+whose read includes it, because a read samples the counter in the cycle after
+its handshake. This is found by placing a read at every offset from 0 to 30
+cycles after the stimulus, and the results must switch once from excluded to
+included. For an interrupt status bit the set is applied two cycles before
+``irq`` rises with the bit enabled, and reads placed the same way must agree.
+The clear is then carried out at every offset from three cycles before to
+three cycles after that cycle, with an earlier event of the same kind making
+the value nonzero first. The event must be kept by every clear up to and
+including its own cycle (the counter reads 1, the bit stays set and ``irq``
+does not fall) and by no later one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - regs_map
+     - Reset value of every register. AW and W together, AW first and W first
+       with skews of 0 to 4 cycles, each answered at a fixed latency after the
+       later half, and a ``TABLE_WRITE`` answered two cycles later still.
+       Register reads answered four cycles after the handshake, a read beside
+       a write. Read-back of every RW register through its field masks,
+       including unlisted bits. SLVERR with no effect and zero read data for
+       RO writes, illegal ``N_INT`` (below 1024, above 16384, not a multiple of
+       32) and ``SOLVER_COLUMNS`` (0, 5 to 7) values, all 873 unused words of
+       the register page (every register compared before and after), random
+       addresses outside the page and the windows, the gap from 0x90500 to
+       0x9FFFF, and writes to every memory window (the loaded words unchanged).
+       Strobes 0x0, 0x1, 0x7, 0xE and 0x3 refused on counters, RW, W1C, WO, RO
+       and table registers without effect. Byte offsets 1 to 3 and prot 7
+       ignored. W1C on ``IRQ_STATUS``, ``STALE_SLOTS`` and
+       ``TABLE_STATUS.REJECT`` (writes of zero and of other bits change
+       nothing, ``PENDING`` is not writable). Every counter that the ports can
+       raise cheaply (all clip counters, the three framing counters, sent,
+       aborted, dropped, weight groups, ring errors) cleared by a full write of
+       a random value, and every other counter answered OKAY and left at zero.
+   * - regs_counter_collision
+     - The collision sweep above on ``CNT_FRAME_EARLY_SOS`` (an sos of
+       channel 0 inside a spectrum), ``CLIP_COUNT`` 0 and 31 (a full-scale part
+       on beat 0 and on beat 3), ``CNT_SPECTRA_ABORTED`` (an early sos after one
+       complete channel), ``CNT_FRAME_CHANNEL`` (a wrong channel after an sos),
+       ``CNT_FRAME_MISSING_SOS`` (a beat without sos after a whole spectrum),
+       ``CNT_SPECTRA_SENT`` (a whole spectrum) and ``CNT_SPECTRA_DROPPED`` (a
+       channel 0 with the output FIFO holding a spectrum and ready low), and on
+       ``IRQ_STATUS.FRAME_ERROR`` and ``IRQ_STATUS.DROP``. Input runs at one beat
+       a cycle.
+   * - regs_memory_window
+     - Five channels loaded through the ring, then input at one beat a cycle
+       throughout. Channel 77 is mapped to slot 0 and carries, for its first
+       window, samples of +-90 on input 13 alone, so R has one nonzero entry and
+       Q = e_13 exactly. With one column, alpha 4 and tolerance 0, the solve
+       must give rank 1 after eight iterations, projected bank 1 of slot 0 must
+       equal the quiescent set with input 13 zeroed, the bank shift word must
+       equal the channel's, and warm-start column 0 must be zero except element
+       13 of unit magnitude (within 1%). Each beam of the set has its largest
+       part between 1100 and 1999 on another input, so the requantization keeps
+       its power and shift. Random reads of all five windows run for the
+       whole window, quiescent and shift words are compared with the loaded
+       sets, and a read that takes 1024 cycles or more fails. The output of
+       channel 77 must switch to the predicted projected set and stay
+       bit-exact.
+   * - reset_each_port_first_cycle
+     - Four resets of 1 to 5 cycles: input at one beat a cycle with a write
+       address held alone, output ready low with a beat offered and write data
+       held alone, weight-set bursts in flight on ``m_axi`` with read data
+       stalls and both AXI4-Lite responses held, and all of these at once. The
+       first reset cycle is evaluated with the inputs idle and every valid and
+       ready output must be low, as the harness checks for the later cycles. In
+       the first cycle after reset an sos beat, AR, and AW and W (together,
+       AW alone or W alone) must be taken, with ``m_axis_tvalid``,
+       ``s_axil_bvalid``, ``s_axil_rvalid`` and the ``m_axi`` valids low. Then
+       ``ID`` reads right, the first-cycle write reads back, registers and
+       counters are at reset, a two-channel ring load completes and reads back,
+       and three spectra are delivered bit-exact.
+   * - irq_sources
+     - ``FRAME_ERROR`` (a channel error), ``DROP`` and ``RING_ERROR`` (a
+       descriptor read error, the ring disabled and enabled again before the
+       second one) each raised masked (bit set, ``irq`` low), enabled (``irq``
+       rises in the cycle after the write response), left by writes of zero and
+       of the other bits, cleared by a write of one (``irq`` falls in the cycle
+       after the response), and raised again unmasked. Then slots 0 and 1 are
+       mapped to unloaded channels with export of slot 0, an error response on
+       its first write burst, ``CLIP_LIMIT`` 0, ``STALE_LIMIT`` 1 and one
+       clipped snapshot in slot 1's window. ``WRITE_ERROR`` stays masked,
+       ``SOLVE_DONE`` is enabled, ``irq`` holds while either enabled bit is
+       set, each slot's close raises ``STALE`` and its ``STALE_SLOTS`` bit, and
+       the counters of write errors, solves, outcomes, stale events and commits
+       and both slots' status are checked. At every poll ``irq`` must equal the
+       OR of the enabled status bits.
+
+Where the documents leave a choice, these tests assume the following.
+
+* A half is held from the cycle after its handshake or from the handshake
+  cycle itself, so a write response 3 or 4 cycles after the later half is
+  accepted, provided it is the same for every order and skew.
+* A solved close raises the failure count like every other outcome except an
+  unmapped slot, and its commit clears it, so with ``STALE_LIMIT`` 1 a solved
+  close also raises ``STALE``.
+* The word read from a memory window of a store that was never written is not
+  checked, only its OKAY response.

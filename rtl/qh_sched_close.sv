@@ -178,7 +178,8 @@ module qh_sched_close
   logic                reach;
 
   assign commit_clear = (commit_done && commit_applied) ? NumSlots'(1) << busy_slot : '0;
-  assign raise = close_valid && decision != OutcomeUnmapped && !remap[slot];
+  assign raise = close_valid && decision != OutcomeUnmapped && decision != OutcomeSolved
+      && !remap[slot];
   assign fail_base = commit_clear[slot] ? '0 : fail_count[slot];
   assign fail_next = fail_base == FailMax ? FailMax : fail_base + 1'b1;
   assign reach = raise && stale_limit != '0 && fail_next == stale_limit && fail_base != stale_limit;

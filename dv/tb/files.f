@@ -8,5 +8,7 @@ dv/tb/tests_beam.cpp
 dv/tb/cov_bench.cpp
 dv/tb/tests_cov.cpp
 dv/tb/tests_solver.cpp
+dv/tb/tests_review.cpp
 dv/model/qh_model_beam.cpp
 dv/model/qh_model_cov.cpp
+dv/tb/tests_regs.cpp
