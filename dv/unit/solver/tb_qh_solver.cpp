@@ -1,4 +1,5 @@
 // Scenarios and the double-precision reference for the solver unit test.
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -18,6 +19,11 @@ constexpr double kPi = 3.14159265358979323846;
 constexpr double kSuppressionDb = -40.0;
 constexpr double kGainToleranceDb = 0.5;
 constexpr double kInvariantLimit = 1.0 / 1024.0;
+
+// a column whose eigenvalue is near 2^-22 of the largest can collapse on the 2^-16 rounding of V alone,
+// so the kept count is checked only when each of the first d eigenvalues is clearly kept or zero
+constexpr double kKeptRatio = 1.0 / 16384.0;
+constexpr double kZeroRatio = 1e-12;
 
 struct Source {
   double u;
@@ -42,6 +48,7 @@ struct Scenario {
   int remap;  // remap the slot while the solve runs
   int reset;  // reset the block while the solve runs, then solve again at once
   int random_sources;  // this many sources at random directions and powers instead of the list
+  int exact = 0;  // noise-free triangle of exact rank, built from the powers without snapshots
 };
 
 // a shift clamped at 0 saturates and one clamped at 15 keeps too few bits, so those cases check the rule only
@@ -73,6 +80,8 @@ const std::vector<Scenario> kScenarios = {
     {"random_two", {}, false, 2047, 8, 4, 8, 16, 16, 1, 26, 2, 0, 0, 2},
     {"random_four_small", {}, false, 128, 4, 4, 8, 16, 17, 1, 27, 4, 0, 0, 4},
     {"reset_in_flight", {kNear, kPair}, false, 2047, 8, 4, 8, 0, 18, 1, 28, 2, 0, 1, 0},
+    {"exact_rank2_warm", {{0.5, 0.5, 40.0, -1}, {-0.5, 0.0, 20.0, -1}}, false, 2047, 8, 4, 8, 16, 6, 1, 29, 2, 0,
+     0, 0, 1},
 };
 
 struct State {
@@ -287,15 +296,31 @@ void tb_make_case(int id) {
   std::vector<cvec> r(kInputs, cvec(kInputs, 0.0));
   std::vector<cvec> sources;
   for (const Source& s : sc.sources) sources.push_back(source_vector(s));
-  cvec x(kInputs);
-  for (int n = 0; n < kSnapshots; n++) {
-    for (int e = 0; e < kInputs; e++) x[e] = gaussian();
-    for (size_t k = 0; k < sources.size(); k++) {
-      cplx amplitude = std::polar(std::sqrt(std::pow(10.0, sc.sources[k].inr_db / 10.0)), 2.0 * kPi * uniform());
-      for (int e = 0; e < kInputs; e++) x[e] += amplitude * sources[k][e];
+  if (sc.exact) {
+    // integer powers summing to 2^16 on quarter-turn steering vectors keep every entry exact through
+    // the scaling and the block exponent
+    double total = 0.0;
+    for (const Source& s : sc.sources) total += std::pow(10.0, s.inr_db / 10.0);
+    std::vector<double> power(sources.size());
+    power[0] = 65536.0;
+    for (size_t k = 1; k < sources.size(); k++) {
+      power[k] = std::round(65536.0 * std::pow(10.0, sc.sources[k].inr_db / 10.0) / total);
+      power[0] -= power[k];
     }
-    for (int i = 0; i < kInputs; i++)
-      for (int j = i; j < kInputs; j++) r[i][j] += x[i] * std::conj(x[j]);
+    for (size_t k = 0; k < sources.size(); k++)
+      for (int i = 0; i < kInputs; i++)
+        for (int j = i; j < kInputs; j++) r[i][j] += power[k] * sources[k][i] * std::conj(sources[k][j]);
+  } else {
+    cvec x(kInputs);
+    for (int n = 0; n < kSnapshots; n++) {
+      for (int e = 0; e < kInputs; e++) x[e] = gaussian();
+      for (size_t k = 0; k < sources.size(); k++) {
+        cplx amplitude = std::polar(std::sqrt(std::pow(10.0, sc.sources[k].inr_db / 10.0)), 2.0 * kPi * uniform());
+        for (int e = 0; e < kInputs; e++) x[e] += amplitude * sources[k][e];
+      }
+      for (int i = 0; i < kInputs; i++)
+        for (int j = i; j < kInputs; j++) r[i][j] += x[i] * std::conj(x[j]);
+    }
   }
   double top = 0.0;
   for (int i = 0; i < kInputs; i++) top = std::max(top, r[i][i].real());
@@ -459,6 +484,29 @@ int tb_check(int rank, int saturations) {
     }
   }
   return ok ? 1 : 0;
+}
+
+// kept columns from the slot's valid bits against the reference eigenvalues; returns 1 on pass
+int tb_check_kept(int kept) {
+  const Scenario& sc = *state.scenario;
+  int columns = std::max(1, std::min(4, sc.columns));
+  double top = state.eigenvalues[0];
+  int expect = 0;
+  bool clear = true;
+  for (int k = 0; k < columns && top > 0.0; k++) {
+    double ratio = state.eigenvalues[k] / top;
+    if (ratio > kKeptRatio)
+      expect++;
+    else if (ratio > kZeroRatio)
+      clear = false;
+  }
+  if (!clear) {
+    std::printf("    kept columns %d, not checked\n", kept);
+    return 1;
+  }
+  std::printf("    kept columns %d (expected %d)\n", kept, expect);
+  if (kept != expect) std::printf("  FAIL kept columns\n");
+  return kept == expect ? 1 : 0;
 }
 
 // columns read back from the warm-start store lie in the reference subspace and are orthonormal

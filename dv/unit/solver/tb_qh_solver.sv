@@ -40,6 +40,7 @@ module tb_qh_solver;
     input int saturations
   );
   import "DPI-C" function int tb_check_q(input int mask);
+  import "DPI-C" function int tb_check_kept(input int kept);
 
   localparam int CaseCycles = 120000;
   localparam int FourRankCase = 3;
@@ -294,6 +295,7 @@ module tb_qh_solver;
   int solve_rank;
   int solve_iterations;
   logic [VecCols-1:0] solve_mask;
+  logic [VecCols-1:0] solve_kept;
   int solve_slot;
   logic solve_seen;
 
@@ -303,6 +305,7 @@ module tb_qh_solver;
       solve_rank <= int'(csr.solve_rank);
       solve_iterations <= int'(csr.solve_iterations);
       solve_slot <= int'(csr.solve_slot);
+      solve_kept <= u_mgs.warm_valid;
     end
     if (rst_n && subspace.valid) begin
       solve_mask <= subspace.kept;
@@ -431,6 +434,8 @@ module tb_qh_solver;
       $fatal(1, "commit generation");
     if (solve_rank != $countones(solve_mask))
       $fatal(1, "rank %0d with mask %b", solve_rank, solve_mask);
+    if (tb_config(9) == 0 && (solve_mask & ~solve_kept) != '0)
+      $fatal(1, "rank mask %b outside the kept columns %b", solve_mask, solve_kept);
     if (tb_config(8) != 0 && solve_iterations != 0) $fatal(1, "a zero matrix iterated");
 
     if (solve_rank == 0 || !channel_loaded) begin
@@ -460,6 +465,9 @@ module tb_qh_solver;
       ok = tb_check(solve_rank, saturations);
       if (ok == 0) failures++;
     end
+
+    // the slot's valid bits are the kept columns, except after a remap
+    if (tb_config(9) == 0 && tb_check_kept($countones(solve_kept)) == 0) failures++;
 
     // cycle target at rank 4 with eight iterations
     if (id == FourRankCase) begin
