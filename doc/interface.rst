@@ -105,9 +105,10 @@ while ``rst_n`` is low and high in the first cycle after it rises.
 The write address and the write data may arrive in either order or together.
 A second address or data beat is accepted while the response to the first
 write is still waiting for ``s_axil_bready``, but it is not carried out until
-that response has been taken. A write is carried out two cycles after both of
-its halves are held, and ``s_axil_bvalid`` rises in the cycle after that. The
-response to a ``TABLE_WRITE`` comes two cycles later still.
+that response has been taken. When no earlier response is waiting, a write
+whose later half (address or data) is accepted in cycle T takes effect in
+cycle T + 3, and ``s_axil_bvalid`` rises in cycle T + 4. The response to a
+``TABLE_WRITE`` comes two cycles later still.
 
 Register reads return ``s_axil_rvalid`` four cycles after the address
 handshake. Reads of the memory windows are forwarded to the memory that owns
@@ -303,12 +304,14 @@ offset  name                    access reset event counted
 ======= ======================= ====== ===== ================================================
 
 Every counter, the clip counters included, is 32 bits and saturates at
-2^32 - 1. A write of any value with a full strobe clears it. When an event
-arrives in the cycle the clear takes effect, the counter reads 1 afterwards
-(or the event's weight, for ``CNT_SATURATIONS``). Events reach the counters one
-cycle after they occur, and a read samples the counter in the cycle after its
-address handshake, so it includes every event up to the cycle before the
-handshake.
+2^32 - 1. A write of any value with a full strobe clears it. A framing error
+or a clipped sample reaches its counter two cycles after the cycle in which its
+beat is accepted. A read samples the counter in the cycle after its address
+handshake, so it includes every event that reached the counter up to and
+including the handshake cycle. A clear removes every event that reached the
+counter before the cycle in which the write takes effect. An event that reaches
+it in that cycle is kept, and the counter reads 1 afterwards (or the event's
+weight, for ``CNT_SATURATIONS``).
 
 Slot status
 ~~~~~~~~~~~
@@ -410,10 +413,10 @@ Counters and interrupts
 -----------------------
 
 Every event counter is 32 bits and saturates at 2^32 - 1. A write of any value
-to a counter clears it. When an event arrives in the cycle a clear takes
-effect, the counter reads 1 afterwards. Interrupt status bits are set by events
-and cleared by writing one. An event in the cycle its bit is cleared leaves the
-bit set. ``irq`` is high while any enabled status bit is set.
+to a counter clears it. When an event reaches a counter in the cycle a clear
+takes effect, the counter reads 1 afterwards. Interrupt status bits are set by
+events and cleared by writing one. An event in the cycle its bit is cleared
+leaves the bit set. ``irq`` is high while any enabled status bit is set.
 
 Out of reset every slot is unmapped, uses quiescent weights, has bank 0 active
 and has no warm start. The warm-start window reads the stored Q of a slot

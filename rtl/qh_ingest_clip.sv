@@ -21,11 +21,27 @@ module qh_ingest_clip
 
   logic [NumInputs-1:0][CountWidth-1:0] count_q;
   logic [NumInputs-1:0] event_in;
+  logic [InputsPerBeat-1:0] clip_q;
+  beat_t index_q;
+
+  // Clip bits are registered once, as qh_regs does with its events, so a clip
+  // and a framing error on one beat reach their counters in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clip_q <= '0;
+    end else begin
+      clip_q <= beat_valid ? beat_clip : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_q <= beat_index;
+  end
 
   always_comb begin
     for (int b = 0; b < BeatsPerChannel; b++) begin
       for (int j = 0; j < InputsPerBeat; j++) begin
-        event_in[b*InputsPerBeat+j] = beat_valid && (beat_index == beat_t'(b)) && beat_clip[j];
+        event_in[b*InputsPerBeat+j] = (index_q == beat_t'(b)) && clip_q[j];
       end
     end
   end

@@ -485,7 +485,7 @@ module qh_regs
     endcase
   end
 
-  // read stages 2 and 3; clip counts and slot status get two cycles from their index
+  // read stages 2 and 3
   logic             rd1_valid;
   logic             rd1_error;
   logic      [31:0] rd1_data;
@@ -510,7 +510,8 @@ module qh_regs
     rd1_data  <= local_data;
     rd1_src   <= local_src;
     rd2_error <= rd1_error;
-    rd2_data  <= rd1_data;
+    // clip count taken one cycle after its index, so it is sampled when the local counters are
+    rd2_data  <= rd1_src == SrcClip ? 32'(ingest_csr.clip_rd_count) : rd1_data;
     rd2_src   <= rd1_src;
   end
 
@@ -559,7 +560,6 @@ module qh_regs
     rd_done  = rd2_valid;
     rd_error = rd2_error;
     unique case (rd2_src)
-      SrcClip: rd_data = ingest_csr.clip_rd_count;
       SrcSlotStatus: rd_data = sched_csr.status_word;
       default: rd_data = rd2_data;
     endcase

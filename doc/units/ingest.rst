@@ -58,7 +58,7 @@ new slot map, generations and ``slotmap.remap``  A + 1, with the sos beat
 ``snap.busy`` sampled for the hand-over decision A
 ``mark.start``, ``mark.close`` sampled           A + 2, the cycle after ``mark.boundary``
 beat written into the capture half               A + 1
-clip counter incremented                         end of A + 1
+clip counter incremented                         end of A + 2
 ================================================ =========================================
 
 Framing
@@ -154,12 +154,19 @@ carries inputs 8b to 8b + 7, so one beat can increment up to eight counters by
 one each. Beats of a spectrum that is aborted later still count, and discarded
 beats do not.
 
-The counters are 32 bits and saturate at 2^32 - 1. The increment takes place
-at the end of the cycle in which the beat is presented. ``clip_clear`` in cycle
-K clears counter ``clip_clear_index`` at the end of K, and if that counter also
-has an event in cycle K it reads 1 afterwards. ``clip_rd_count`` in cycle K + 1
-shows counter ``clip_rd_index`` as it stood in cycle K, before that cycle's
-update.
+The counters are 32 bits and saturate at 2^32 - 1. The clip bits of a
+presented beat are registered once before they are counted, so the increment
+takes place at the end of the cycle after the beat is presented (A + 2). This
+is the cycle in which a framing error on the same beat reaches the counters in
+``qh_regs``. ``clip_clear`` in cycle K clears counter ``clip_clear_index`` at
+the end of K, and if that counter is also incremented in cycle K it reads 1
+afterwards. ``clip_rd_count`` in cycle K + 1 shows counter ``clip_rd_index`` as
+it stood in cycle K, before that cycle's update.
+
+``qh_regs`` drives ``clip_rd_index`` from the read address it holds from the
+cycle after the address handshake, and takes ``clip_rd_count`` one cycle later.
+A host read therefore samples a clip counter in the cycle after its handshake,
+exactly as it samples the counters in ``qh_regs``.
 
 Snapshot capture
 ----------------
@@ -341,10 +348,10 @@ reset in traffic            reset in the middle of a spectrum, then garbage and
 =========================== =========================================================
 
 Clip clears are issued at random and also, a third of the time, for an input
-with an event in the beat presented in the same cycle. The test ends with a
-coverage check that every error kind, an early sos on a channel edge, at least
-ten hand-overs, an overrun, a rejected write, a clear on an event and a
-channel error between spectra were seen.
+whose counter is incremented in the same cycle. The test ends with a coverage
+check that every error kind, an early sos on a channel edge, at least ten
+hand-overs, an overrun, a rejected write, a clear on an event and a channel
+error between spectra were seen.
 
 Build and run it from the repository root:
 

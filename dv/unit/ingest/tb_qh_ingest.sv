@@ -128,8 +128,11 @@ module tb_qh_ingest;
   bit m_slot_mapped[NumSlots];
   int m_slot_channel[NumSlots];
 
-  // model: clip counters
+  // model: clip counters, counting the beat presented in the cycle before
   bit [CountWidth-1:0] m_clip[NumInputs];
+  bit m_clip_valid;
+  int m_clip_beat;
+  bit [InputsPerBeat-1:0] m_clip_bits;
 
   // model: capture
   cap_state_e m_cap;
@@ -326,12 +329,12 @@ module tb_qh_ingest;
     csr.clip_clear = 1'b0;
     csr.clip_clear_index = SlotWidth'($urandom);
 
-    // clear an input whose event is presented in this very cycle
-    if (!it.reset && e_valid && e_clip != 0 && urange(0, 2) == 0) begin
+    // clear an input whose event reaches its counter in this very cycle
+    if (!it.reset && m_clip_valid && m_clip_bits != 0 && urange(0, 2) == 0) begin
       for (int j = 0; j < InputsPerBeat; j++) begin
-        if (e_clip[j]) begin
+        if (m_clip_bits[j]) begin
           csr.clip_clear = 1'b1;
-          csr.clip_clear_index = SlotWidth'(e_beat * InputsPerBeat + j);
+          csr.clip_clear_index = SlotWidth'(m_clip_beat * InputsPerBeat + j);
           n_clear_hits++;
           break;
         end
@@ -401,6 +404,8 @@ module tb_qh_ingest;
       m_slot_channel[s] = 0;
     end
     for (int i = 0; i < NumInputs; i++) m_clip[i] = '0;
+    m_clip_valid = 0;
+    m_clip_bits = '0;
     m_cap = Free;
     m_cap_half = 0;
     m_acm_half = 0;
@@ -488,13 +493,16 @@ module tb_qh_ingest;
       end
     end
 
-    // clip events of the beat presented before this edge
+    // clip events of the beat presented two edges back
     for (int i = 0; i < NumInputs; i++) begin
       bit event_in;
-      event_in = prev_valid && (prev_beat == i / InputsPerBeat) && prev_clip[i%InputsPerBeat];
+      event_in = m_clip_valid && (m_clip_beat == i / InputsPerBeat) && m_clip_bits[i%InputsPerBeat];
       if (cur.clip_clear && cur.clip_clear_index == i) m_clip[i] = event_in ? 1 : 0;
       else if (event_in && m_clip[i] != CountMax) m_clip[i] = m_clip[i] + 1;
     end
+    m_clip_valid = prev_valid;
+    m_clip_beat = prev_beat;
+    m_clip_bits = prev_clip;
 
     // framing
     boundary = 0;
