@@ -81,3 +81,56 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# coverage: top list and unit benches with line and user coverage, merged
+COVER := $(BUILD)/cover
+COVER_FLAGS := --coverage-line --coverage-user
+COVER_TOP := $(COVER)/top/obj/Vqh_top
+
+.PHONY: coverage formal
+
+coverage: $(COVER_TOP) $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UNIT_TESTS)))
+	rm -rf $(COVER)/top/data
+	mkdir -p $(COVER)/top/data
+	QH_COVERAGE_DIR=$(abspath $(COVER)/top/data) scripts/run_tests dv/tb/tests.list $(COVER_TOP) $(COVER)/top \
+	  && echo 0 >$(COVER)/top/status || echo 1 >$(COVER)/top/status
+	verilator_coverage -write $(COVER)/coverage.dat $(COVER)/top/data/*.dat $(COVER)/unit/*/coverage.dat
+	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt
+	test "$$(cat $(COVER)/top/status)" = 0
+
+$(COVER_TOP): FORCE
+	mkdir -p $(COVER)/top
+	$(VERILATOR) --cc --exe --build -Wno-fatal $(SIM_FLAGS) $(COVER_FLAGS) -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" \
+	  --top-module qh_top -f $(TOP_F) -f $(CHECK_F) -f dv/tb/files.f \
+	  dv/coverage/qh_coverage_dump.sv dv/coverage/qh_coverage_dump.cpp \
+	  -Mdir $(COVER)/top/obj -o Vqh_top >$(COVER)/top/build.log 2>&1 \
+	  || { tail -40 $(COVER)/top/build.log; exit 1; }
+
+$(COVER)/unit/%/coverage.dat: FORCE
+	mkdir -p $(COVER)/unit/$*
+	$(VERILATOR) --binary --timing -Wno-fatal $(SIM_FLAGS) $(COVER_FLAGS) -j $(JOBS) \
+	  -f dv/unit/$*/files.f --top-module tb_qh_$* -Mdir $(COVER)/unit/$*/obj >$(COVER)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(COVER)/unit/$*/build.log; exit 1; }
+	rm -f $@
+	$(COVER)/unit/$*/obj/Vtb_qh_$* +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$@ \
+	  >$(COVER)/unit/$*/run.log
+	grep -q "TEST PASSED" $(COVER)/unit/$*/run.log || { tail -20 $(COVER)/unit/$*/run.log; exit 1; }
+
+# formal: small instances under SymbiYosys, one directory per task
+FORMAL_RUNS := fifo:flops fifo:ram fifo:cover wstore_bank:prove wstore_bank:cover \
+  dma_export:axi dma_export:progress dma_export:cover
+FORMAL_TIMEOUT ?= 900
+
+formal:
+	mkdir -p $(COVER)/formal
+	status=0; \
+	for run in $(FORMAL_RUNS); do \
+	  unit=$${run%%:*}; task=$${run#*:}; \
+	  start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(COVER))/formal/$$unit-$$task qh_$$unit.sby $$task) \
+	    >$(COVER)/formal/$$unit-$$task.log 2>&1; \
+	  verdict=$$(grep -o 'DONE ([A-Z]*' $(COVER)/formal/$$unit-$$task.log | tail -1 | cut -c7-); \
+	  echo "$${verdict:-TIMEOUT} $$unit $$task $$(( $$(date +%s) - start )) s"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done; \
+	exit $$status

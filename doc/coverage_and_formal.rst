@@ -1,0 +1,295 @@
+Coverage and formal verification
+================================
+
+Two flows add to the unit and top-level tests. ``make coverage`` measures how
+much of the RTL the tests execute, and ``make formal`` proves a few properties
+of small instances with SymbiYosys. Both build under ``build/cover``.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level harness and every unit testbench with
+``--coverage-line --coverage-user`` and the usual test flags (``--assert
+--x-assign unique --x-initial unique``). It runs the top-level test list with
+its seeds and each unit testbench once with seed 1, merges every database with
+``verilator_coverage -write`` into ``build/cover/coverage.dat``, and prints the
+table below with ``scripts/coverage``. A failing test or unit testbench fails
+the target after the table is printed, and so does a figure below 90%. The
+points that were not hit are listed in ``build/cover/missed.txt``.
+
+The harness never writes a coverage database itself. The coverage build
+therefore binds ``qh_coverage_dump`` (``dv/coverage``) into ``qh_top``, and its
+``final`` block writes one file per process into the directory named by
+``QH_COVERAGE_DIR``, because the tests run in parallel from one directory.
+
+Only the files ``rtl/qh_*.sv`` are counted. Checkers and bind files, the ASAP7
+macro models, the testbenches and the coverage dump module are left out.
+Points are merged over instances, so a line or an arm counts as hit when any
+instance of its module executed it.
+
+=========== ==================================================================
+figure      definition
+=========== ==================================================================
+lines       source lines inside procedural blocks that Verilator gives a line
+            point. Continuous assignments and declarations carry none.
+branches    both arms of every ``if`` and ``?:`` (Verilator's branch points)
+            and every ``case`` item.
+=========== ==================================================================
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+Measured with ``make coverage``, which took 38 minutes. The unit ``common``
+holds ``qh_fifo``, the RAM wrappers, the constant tables and ``qh_top``.
+
+=========== ============ ======== ============ ========
+unit        lines hit    lines    branches hit branches
+=========== ============ ======== ============ ========
+acm         128/128      100.0 %  107/107      100.0 %
+bf          87/89        97.8 %   43/44        97.7 %
+bfp         39/39        100.0 %  43/44        97.7 %
+common      187/188      99.5 %   140/141      99.3 %
+dma         59/61        96.7 %   91/94        96.8 %
+ingest      96/96        100.0 %  86/86        100.0 %
+mgs         362/366      98.9 %   325/347      93.7 %
+mvu         279/284      98.2 %   196/201      97.5 %
+proj        113/114      99.1 %   112/119      94.1 %
+regs        218/240      90.8 %   140/167      83.8 %
+sched       69/69        100.0 %  79/80        98.8 %
+wstore      135/135      100.0 %  102/102      100.0 %
+total       1772/1809    98.0 %   1464/1532    95.6 %
+=========== ============ ======== ============ ========
+
+Both totals meet the 90% target. Branch coverage of ``regs`` (83.8%) is below
+it on its own. The run passed 44 of the 49 tests in the list and every unit
+testbench. The tests ``irq_sources``, ``regs_counter_collision``, ``regs_map``,
+``regs_memory_window`` and ``reset_each_port_first_cycle`` were added to the
+list after the measured build and failed as unknown to it, so they did not
+contribute, and the target ended in an error for that reason. Figures with
+those tests have not been measured.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` as ``file:line`` or
+``file:first-last`` with a reason on the same line. A line without a reason is
+rejected by the script. The list is empty, and the figures above are measured
+without exclusions.
+
+Formal verification
+-------------------
+
+``make formal`` runs every task below with SymbiYosys, one after the other, and
+fails unless each one ends in ``PASS``. A task that times out
+(``FORMAL_TIMEOUT``, 900 s) fails. The sources are read with ``read_slang``, so
+the properties are immediate assertions in a formal-only wrapper
+(``dv/formal/qh_*_formal.sv``). Every wrapper holds the design in reset in the
+first cycle and leaves reset free afterwards, so a reset in mid-operation is
+part of every proof. Proofs run with ``abc pdr`` and are unbounded, except
+the bounded ``progress`` task of ``qh_dma_export``. Cover tasks run with
+``smtbmc yices`` and show that the checked case is reachable, as a guard
+against an over-constrained environment.
+
+Times are wall-clock times from one run of ``make formal`` on an 8-core
+machine under heavy load. The ``axi`` task took 135 s in a run under lighter
+load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 26 12 18 16
+
+   * - File
+     - Task
+     - Instance
+     - Engine
+     - Result
+     - Time
+   * - ``qh_fifo.sby``
+     - ``flops``
+     - Width 8, Depth 4, flops
+     - abc pdr
+     - proved, unbounded
+     - 16 s
+   * - ``qh_fifo.sby``
+     - ``ram``
+     - Width 1025, Depth 4, RAM
+     - abc pdr
+     - proved, unbounded
+     - 47 s
+   * - ``qh_fifo.sby``
+     - ``cover``
+     - Width 8, Depth 4
+     - smtbmc yices
+     - reached at step 5 of 12
+     - 5 s
+   * - ``qh_wstore_bank.sby``
+     - ``prove``
+     - 32 slots, full size
+     - abc pdr
+     - proved, unbounded
+     - 46 s
+   * - ``qh_wstore_bank.sby``
+     - ``cover``
+     - 32 slots
+     - smtbmc yices
+     - reached at step 3 of 8
+     - 6 s
+   * - ``qh_dma_export.sby``
+     - ``axi``
+     - full size
+     - abc pdr
+     - proved, unbounded
+     - 456 s
+   * - ``qh_dma_export.sby``
+     - ``progress``
+     - full size, ready bus
+     - abc bmc3
+     - passed, bounded at depth 80
+     - 29 s
+   * - ``qh_dma_export.sby``
+     - ``cover``
+     - full size
+     - smtbmc yices
+     - reached at step 21 of 40
+     - 9 s
+
+The whole flow took 10 min 14 s.
+
+The proofs were checked against faults applied to copies of the RTL. A
+read pointer that wraps at a power of two instead of at Depth (``qh_fifo`` at
+Depth 3) and a commit that ignores the generation (``qh_wstore_bank``) each
+fail their proof within a minute.
+
+``qh_fifo``
+~~~~~~~~~~~
+
+The wrapper tags one pushed entry, chosen by the solver, and counts the entries
+ahead of it. The tagged entry must leave after exactly that many pops with the
+data it was pushed with, so nothing is lost, duplicated or reordered. The count
+is checked against an independent count of accepted pushes and pops, and
+``full`` and ``empty`` against the count, so the FIFO never overflows or
+underflows. Pushes while full and pops while empty are allowed and must be
+ignored.
+
+The flop variant is proved at Width 8 and Depth 4. The RAM variant needs more
+than 4,096 bits, so it is proved at Width 1025 and Depth 4, and the data check
+is limited to the low 8 bits to keep the proof short. The other bits pass
+through the same multiplexers and RAM model. For this task ``setundef -anyseq``
+turns the ``x`` that the RAM model returns for a read meeting a write into a
+free value, so such a collision would fail the data check instead of being
+folded away.
+
+``qh_wstore_bank``
+~~~~~~~~~~~~~~~~~~
+
+This is the bank-bit and commit logic of ``qh_wstore`` at its real size (32
+slots, 8-bit generations). The slot table, the projector and the weight-read
+requests are free inputs, except that a commit is requested only while none is
+pending, as the projector guarantees. The properties are:
+
+* ``use_projected`` and ``active_bank`` change only in the cycle after a
+  boundary (a read request with ``sos``).
+* Every read of one slot between two boundaries returns the bank of the first
+  read of that spectrum, so a spectrum uses one bank per slot.
+* A slot changes bank, or turns projected, only under a non-quiescent commit
+  for that slot whose generation matched the slot table at the boundary.
+* ``commit_applied`` follows exactly a matching commit at a boundary, and
+  ``commit_discarded`` exactly a commit whose generation did not match.
+
+``qh_dma_export``
+~~~~~~~~~~~~~~~~~
+
+The task ``axi`` leaves the AXI slave, the close events, the export settings
+and the accumulator read grant free. Write responses come only for finished
+bursts and accumulator reads answer ``AccReadLatency`` cycles after a grant. It
+proves that ``awvalid``, ``awaddr`` and ``awlen`` hold until ``awready``, that
+``wvalid``, ``wdata``, ``wstrb`` and ``wlast`` hold until ``wready``, that
+``awlen`` stays below 16, that no write beat comes before its address, that at
+most two addresses are ahead of the data, and that ``wlast`` is asserted on the
+beat that ``awlen`` calls for.
+
+The task ``progress`` makes the bus always ready (``awready``, ``wready``, the
+accumulator grant, and a write response in the cycle after it is owed) and the
+export period 1. While an export runs, an address or a write beat must be
+accepted at least once in every 8 cycles, and a record must hold at most 530
+beats in 34 bursts. Held over a whole record, these would bound an export to
+8 x (530 + 34 + 1) = 4,520 cycles from its close. The task is a bounded proof
+to a depth of 80 cycles from reset, which covers a close and the first bursts
+of a record but not a whole record, so that bound is not proved.
+
+Concurrent assertions in simulation
+-----------------------------------
+
+Every formal property is also present as a concurrent assertion that runs in
+Verilator with the unit and top-level tests, except where the table says
+otherwise. ``rtl/qh_formal_props_checker.sv`` is bound into ``qh_wstore_bank``
+and listed in ``rtl/qh_checkers.f``. It samples its reference state through
+registers of its own, so that no property compares values sampled in
+different regions of the same clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Unit
+     - Formal property
+     - Concurrent assertion
+   * - ``qh_fifo``
+     - ``a_count_range``, ``a_full``, ``a_empty``
+     - ``qh_fifo_checker``: ``a_count_range``, ``a_full_count``,
+       ``a_empty_count``
+   * - ``qh_fifo``
+     - ``a_count``
+     - ``qh_fifo_checker.a_count_step`` covers a push without a pop only.
+       A pop without a push and a push while full have no assertion.
+   * - ``qh_fifo``
+     - ``a_tag_inside``, ``a_tag_data``
+     - None. Order and data integrity have no concurrent assertion and are
+       checked in simulation only by the model comparison at the outputs.
+   * - ``qh_wstore_bank``
+     - ``a_bank_stable``, ``a_use_stable``
+     - ``qh_wstore_checker.a_bank_stable``
+   * - ``qh_wstore_bank``
+     - ``a_one_bank``
+     - None of its own. It follows from ``a_bank_stable`` and the read decode.
+   * - ``qh_wstore_bank``
+     - ``a_commit_match``, ``a_flip``
+     - ``qh_formal_props_checker``: ``a_bank_commit``, ``a_bank_flip``
+   * - ``qh_wstore_bank``
+     - ``a_applied``, ``a_discarded``, ``a_pending``
+     - ``qh_formal_props_checker``: ``a_commit_applied``,
+       ``a_commit_discarded``, ``a_commit_pending``
+   * - ``qh_dma_export``
+     - ``a_aw_hold``
+     - ``qh_dma_checker.aw_stable``
+   * - ``qh_dma_export``
+     - ``a_w_hold``
+     - ``qh_dma_checker.w_stable`` holds ``wvalid`` and ``wlast`` only.
+       ``wdata`` and ``wstrb`` have no assertion.
+   * - ``qh_dma_export``
+     - ``a_awlen``
+     - ``qh_dma_checker.aw_burst_length``
+   * - ``qh_dma_export``
+     - ``a_wlast``, ``a_w_after_aw``, ``a_aw_ahead``
+     - ``qh_dma_checker``: ``wlast_position``, ``aw_depth``
+   * - ``qh_dma_export``
+     - ``a_done_when_busy``, ``a_gap``, ``a_beats``, ``a_bursts``
+     - None. Export progress is checked in simulation only by the test
+       watchdogs.
+
+Not covered
+-----------
+
+* The test plan defines no cover points, and the RTL holds no covergroup or
+  cover property, so ``--coverage-user`` collects nothing yet.
+* Toggle and expression coverage are not measured.
+* Progress of ``qh_dma_export`` is proved only to a depth of 80 cycles. An
+  unbounded ``abc pdr`` proof of the same properties did not finish within
+  15 minutes and is not part of the flow.
+* A wrong length of the last burst of an export record was not found by the
+  ``axi`` task within 10 minutes, because it shows only after about 600
+  cycles, and ``abc pdr`` needs longer than that to find a counterexample so
+  deep.
+* Formal covers three units. Ordering and progress in ``qh_sched``, the ACM
+  read-modify-write forwarding, the solver and ``qh_dma_load`` rely on
+  simulation only.

@@ -1,0 +1,29 @@
+[tasks]
+axi
+progress
+cover
+
+[options]
+axi: mode prove
+progress: mode bmc
+progress: depth 80
+cover: mode cover
+cover: depth 40
+
+[engines]
+axi: abc pdr
+progress: abc bmc3
+cover: smtbmc yices
+
+[script]
+axi: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
+progress: read_slang -G ReadyBus=1 -G CheckAxi=0 --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
+cover: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
+prep -top qh_dma_export_formal
+
+[files]
+../../rtl/qh_pkg.sv
+../../rtl/qh_close_if.sv
+../../rtl/qh_acc_rd_if.sv
+../../rtl/qh_dma_export.sv
+qh_dma_export_formal.sv
