@@ -60,6 +60,14 @@ module qh_mgs_scalar
   logic fpu_int_signed;
   logic signed [FloatExpWidth-1:0] fpu_int_exp;
   logic [RegWidth-1:0] fpu_dst;
+  logic fpu_valid_q;
+  fpu_op_e fpu_op_q;
+  sfloat_t fpu_a_q;
+  sfloat_t fpu_b_q;
+  logic [FloatIntWidth-1:0] fpu_int_q;
+  logic fpu_int_signed_q;
+  logic signed [FloatExpWidth-1:0] fpu_int_exp_q;
+  logic [RegWidth-1:0] fpu_dst_q;
   logic fpu_out_valid;
   logic [RegWidth-1:0] fpu_out_dst;
   sfloat_t fpu_out;
@@ -69,14 +77,14 @@ module qh_mgs_scalar
   qh_mgs_fpu u_fpu (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (fpu_valid),
-      .in_op        (fpu_op),
-      .in_a         (fpu_a),
-      .in_b         (fpu_b),
-      .in_int       (fpu_int),
-      .in_int_signed(fpu_int_signed),
-      .in_int_exp   (fpu_int_exp),
-      .in_dst       (fpu_dst),
+      .in_valid     (fpu_valid_q),
+      .in_op        (fpu_op_q),
+      .in_a         (fpu_a_q),
+      .in_b         (fpu_b_q),
+      .in_int       (fpu_int_q),
+      .in_int_signed(fpu_int_signed_q),
+      .in_int_exp   (fpu_int_exp_q),
+      .in_dst       (fpu_dst_q),
       .out_valid    (fpu_out_valid),
       .out_dst      (fpu_out_dst),
       .out_result   (fpu_out)
@@ -260,6 +268,28 @@ module qh_mgs_scalar
       end
       default: ;
     endcase
+  end
+
+  // operands are registered ahead of the multiplier to keep the state decode
+  // out of its cycle, and pending counts the operation from here
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fpu_valid_q <= 1'b0;
+    end else begin
+      fpu_valid_q <= fpu_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fpu_valid) begin
+      fpu_op_q <= fpu_op;
+      fpu_a_q <= fpu_a;
+      fpu_b_q <= fpu_b;
+      fpu_int_q <= fpu_int;
+      fpu_int_signed_q <= fpu_int_signed;
+      fpu_int_exp_q <= fpu_int_exp;
+      fpu_dst_q <= fpu_dst;
+    end
   end
 
   // scalar registers

@@ -106,7 +106,12 @@ module qh_proj
   logic [NumBeams-1:0][MagWidth-1:0] peak_mag_q;
   shift_sum_t wanted_q[NumBeams];
   logic [NumBeams-1:0][ShiftWidth-1:0] clamped_q;
+  logic cmd_valid_q;
+  logic cmd_last_q;
+  vec_cmd_t cmd_q;
 
+  logic cmd_load;
+  vec_cmd_t cmd_next;
   logic issue_last;
   logic pass_rsp_done;
   logic [CoefShiftWidth-1:0] normal_shift;
@@ -115,7 +120,8 @@ module qh_proj
   weight_t [VecDataLen-1:0] quant_weight;
   logic [3:0] quant_saturated;
 
-  assign issue_last = beam_q == BeamIndexWidth'(NumBeams - 1) && vec.gnt;
+  assign cmd_load = state_q == PIssue && !cmd_last_q && (!cmd_valid_q || vec.gnt);
+  assign issue_last = cmd_valid_q && cmd_last_q && vec.gnt;
   assign pass_rsp_done = rsp_count_q == '0 && state_q == PDrain;
 
   // a beam's coefficient shift from its largest coefficient part
@@ -181,7 +187,7 @@ module qh_proj
           end
         end
         PIssue: begin
-          if (vec.gnt) begin
+          if (cmd_load) begin
             beam_q <= beam_q + 1'b1;
           end
           if (issue_last) begin
@@ -368,24 +374,46 @@ module qh_proj
 
   // vector commands, one per beam of the row
   always_comb begin
-    vec.cmd = '0;
-    vec.cmd.op = pass_q == PassCoef ? VecDot : VecXmq;
-    vec.cmd.mask = mask_q;
-    vec.cmd.ext = 1'b1;
-    vec.cmd.chunk = VecChunkWidth'(beat_q);
-    vec.cmd.shift[0] = VecShiftWidth'(XmqShiftBase) - VecShiftWidth'(coef_shift_q[beam_q]);
+    cmd_next = '0;
+    cmd_next.op = pass_q == PassCoef ? VecDot : VecXmq;
+    cmd_next.mask = mask_q;
+    cmd_next.ext = 1'b1;
+    cmd_next.chunk = VecChunkWidth'(beat_q);
+    cmd_next.shift[0] = VecShiftWidth'(XmqShiftBase) - VecShiftWidth'(coef_shift_q[beam_q]);
     for (int k = 0; k < VecCols; k++) begin
-      vec.cmd.x_col[k] = VecColWidth'(k);
-      vec.cmd.scalar[k].re = part_t'(coef_q[beam_q][k].re);
-      vec.cmd.scalar[k].im = part_t'(coef_q[beam_q][k].im);
+      cmd_next.x_col[k] = VecColWidth'(k);
+      cmd_next.scalar[k].re = part_t'(coef_q[beam_q][k].re);
+      cmd_next.scalar[k].im = part_t'(coef_q[beam_q][k].im);
     end
     for (int j = 0; j < VecDataLen; j++) begin
-      vec.cmd.data[j].re = part_t'(row_q[{beam_q, LaneIndexWidth'(j)}].re);
-      vec.cmd.data[j].im = part_t'(row_q[{beam_q, LaneIndexWidth'(j)}].im);
+      cmd_next.data[j].re = part_t'(row_q[{beam_q, LaneIndexWidth'(j)}].re);
+      cmd_next.data[j].im = part_t'(row_q[{beam_q, LaneIndexWidth'(j)}].im);
     end
   end
 
-  assign vec.req = state_q == PIssue && rst_n;
+  // the beam mux is too slow to drive the port, so the command is registered
+  // and held there until the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_last_q  <= 1'b0;
+    end else if (cmd_load) begin
+      cmd_valid_q <= 1'b1;
+      cmd_last_q  <= beam_q == BeamIndexWidth'(NumBeams - 1);
+    end else if (vec.gnt) begin
+      cmd_valid_q <= 1'b0;
+      cmd_last_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_load) begin
+      cmd_q <= cmd_next;
+    end
+  end
+
+  assign vec.cmd = cmd_q;
+  assign vec.req = cmd_valid_q && rst_n;
 
   // weight store
   assign wproj.lock_req = state_q == PLock && rst_n;

@@ -243,6 +243,10 @@ The reciprocal square root starts from ``qh_rsqrt_seed``, a 64-entry table of
 by ``scripts/gen_rsqrt_seed.py``), and takes two Newton steps
 y' = y (3/2 - (f/2) y^2) on the scalar unit, about 50 cycles.
 
+The operands of every scalar operation are registered for one cycle before
+the unit's first stage, to keep the state decode out of the multiplier's
+cycle. The sequencer waits for the unit to go idle before it uses a result.
+
 Results
 ~~~~~~~
 
@@ -287,7 +291,9 @@ set, touching no row.
 Otherwise it makes three passes over the four quiescent rows, each row read
 with ``q_req`` held until ``q_gnt`` and its data taken at ``q_rvalid``. Each
 row gives one command per beam on the row's eight inputs, so the eight beams
-interleave through the engine.
+interleave through the engine. Each command is registered before it reaches
+the engine and held there until the grant, so the first command of a row is
+requested two cycles after the row's ``q_rvalid``.
 
 1. Coefficients. Dot commands accumulate c_b = Q^H w_b over the four rows,
    in units of 2^-8 of a weight step. Each beam's coefficients are then cut
@@ -330,15 +336,15 @@ Measured in the unit test at d = 4.
 ========================================================== ======================
 span                                                       cycles
 ========================================================== ======================
-one iteration (matvec 2,134, Rayleigh and MGS 794)         2,928
-``matrix.valid`` to ``commit_req``, rank 4, 8 iterations   26,044
-projector at rank 1, 2, 3, 4                               568, 942, 1,317, 1,693
-zero matrix, ``matrix.valid`` to ``commit_req``            26
+one iteration (matvec 2,134, Rayleigh and MGS 804)         2,938
+``matrix.valid`` to ``commit_req``, rank 4, 8 iterations   26,147
+projector at rank 1, 2, 3, 4                               580, 952, 1,323, 1,699
+zero matrix, ``matrix.valid`` to ``commit_req``            28
 ========================================================== ======================
 
 With the ACM pass (1,170), ``qh_bfp`` (50) and the wait for a spectrum
 boundary (1,536) from the budget, a window close reaches the first spectrum on
-new weights after 28,800 cycles at rank 4 with eight iterations, against the
+new weights after 28,903 cycles at rank 4 with eight iterations, against the
 target of 40,000. The projector reads every row three times, because a beam's
 power of two needs its largest projected weight before any row can be
 written, and there is no storage for w'.
