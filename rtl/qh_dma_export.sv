@@ -291,7 +291,11 @@ module qh_dma_export
     else deferred_skip <= busy_skip && (timeout_skip || deferred_skip);
   end
 
-  assign export_skipped = busy_skip || timeout_skip || deferred_skip;
+  // registered, because the skip decision follows the close information straight from the acm
+  always_ff @(posedge clk) begin
+    if (!rst_n) export_skipped <= 1'b0;
+    else export_skipped <= busy_skip || timeout_skip || deferred_skip;
+  end
   assign export_done = state == StFinish && !timed_out;
   assign export_truncated = state == StFinish && !timed_out && truncated;
 
