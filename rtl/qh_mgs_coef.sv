@@ -28,20 +28,6 @@ module qh_mgs_coef
     keep_t re;
   } keep_pair_t;
 
-  // bits beside the sign of the larger part
-  function automatic logic [MagWidth-1:0] magnitude_bits(vec_acc_t value);
-    logic [VecAccWidth-1:0] folded;
-    logic [MagWidth-1:0] bits;
-    folded = (value.re[VecAccWidth-1] ? ~value.re : value.re) | (value.im[VecAccWidth-1] ? ~value.im : value.im);
-    bits = '0;
-    for (int b = 0; b < VecAccWidth; b++) begin
-      if (folded[b]) begin
-        bits = MagWidth'(b + 1);
-      end
-    end
-    return bits;
-  endfunction
-
   // keep one bit below the mantissa for the rounding
   function automatic keep_t keep(acc_part_t value, logic [CoefShiftWidth-1:0] shift);
     return shift == '0 ? keep_t'(value <<< 1) : keep_t'(value >>> (shift - 1'b1));
@@ -69,7 +55,7 @@ module qh_mgs_coef
   always_comb begin
     for (int p = 0; p < VecCols; p++) begin
       logic [MagWidth-1:0] mag;
-      mag = magnitude_bits(in_value[p]);
+      mag = vec_magnitude_bits(in_value[p]);
       shift[p] = mag > MantMag ? CoefShiftWidth'(mag - MantMag) : '0;
     end
   end

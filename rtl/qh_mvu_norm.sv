@@ -27,20 +27,6 @@ module qh_mvu_norm
   typedef logic signed [KeepWidth-1:0] keep_t;
   typedef logic signed [MantWidth-1:0] part_t;
 
-  // bits needed beside the sign: the smallest n with -2^n <= x < 2^n for both parts
-  function automatic logic [MagWidth-1:0] magnitude_bits(vec_acc_t value);
-    logic [VecAccWidth-1:0] folded;
-    logic [MagWidth-1:0] bits;
-    folded = (value.re[VecAccWidth-1] ? ~value.re : value.re) | (value.im[VecAccWidth-1] ? ~value.im : value.im);
-    bits = '0;
-    for (int b = 0; b < VecAccWidth; b++) begin
-      if (folded[b]) begin
-        bits = MagWidth'(b + 1);
-      end
-    end
-    return bits;
-  endfunction
-
   // shift by one less than the count, the last bit rounds
   function automatic keep_t pre_shift(acc_part_t value, logic [ElemShiftWidth-1:0] shift);
     return keep_t'(shift == '0 ? value : value >>> (shift - 1'b1));
@@ -98,7 +84,7 @@ module qh_mvu_norm
       col1_q   <= in_col;
       row1_q   <= in_row;
       value1_q <= in_value;
-      mag1_q   <= magnitude_bits(in_value);
+      mag1_q   <= vec_magnitude_bits(in_value);
     end
   end
 

@@ -228,4 +228,20 @@ package qh_pkg;
     logic [VecCols-1:0] zero;
   } vec_rsp_t;
 
+  // bits needed beside the sign: the smallest n with -2^n <= x < 2^n for both parts
+  localparam int unsigned VecMagWidth = 6;
+
+  function automatic logic [VecMagWidth-1:0] vec_magnitude_bits(vec_acc_t value);
+    logic [VecAccWidth-1:0] folded;
+    logic [VecMagWidth-1:0] bits;
+    folded = (value.re[VecAccWidth-1] ? ~value.re : value.re) | (value.im[VecAccWidth-1] ? ~value.im : value.im);
+    bits = '0;
+    for (int b = 0; b < VecAccWidth; b++) begin
+      if (folded[b]) begin
+        bits = VecMagWidth'(b + 1);
+      end
+    end
+    return bits;
+  endfunction
+
 endpackage
