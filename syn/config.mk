@@ -1,0 +1,44 @@
+export PLATFORM = asap7
+
+UNIT ?= top
+export DESIGN_NAME = qh_$(UNIT)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# unit file lists without the bound checkers
+SOURCES := $(filter-out %_checker.sv %_bind.sv,$(shell cat $(REPO_ROOT)/rtl/$(DESIGN_NAME).f))
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(SOURCES))
+export VERILOG_DEFINES = -D QH_ASAP7
+export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# a unit's interface ports become flat ports named interface.signal
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+# memory macros
+MACROS = fakeram7_256x256 fakeram_256x128 fakeram7_128x64 fakeram7_256x32 \
+         fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the triangle order table is a 160x64 constant ROM and maps to logic, and the
+# Q and Z vector files (4,608 bits each) are flops by design
+export SYNTH_MEMORY_MAX_BITS = 10240
+
+# the platform adder map is left out, so yosys keeps its own adder architecture
+export ADDER_MAP_FILE :=
+
+# floorplan and layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
