@@ -14,7 +14,7 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth pnr clean
+.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr clean
 
 all: lint elab test
 
@@ -72,10 +72,16 @@ mutants-ci:
 	if [ -z "$$units" ]; then echo "mutants-ci: no units in dv/mutants/ci_units"; else scripts/mutants run $$units; fi
 
 synth:
-	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/synth
+	$(MAKE) -C syn synth
+
+storage:
+	$(MAKE) -C syn storage
 
 pnr:
-	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
+	$(MAKE) -C syn pnr
+
+# the CI run: coverage runs the unit benches and the top-level list, with assertions on
+ci: lint elab coverage formal mutants-ci
 
 clean:
 	rm -rf $(BUILD)

@@ -28,7 +28,7 @@ Findings on the plan
      - Start and close marks stay pending in ``qh_sched`` until a half that
        carries them reaches the ACM. A close without a snapshot is carried out
        as a readout, and a close pending with a start reads out first.
-     - TEST_1
+     - ``cov_lost_marks``
    * - 2
      - A one-entry-wide triangle RAM needs 528 cycles to fill, more than the
        accumulator read port has free in a spectrum with 32 slots, so the next
@@ -36,34 +36,34 @@ Findings on the plan
      - Data corruption
      - Triangle rows hold 16 entries, and ``qh_bfp`` reads the 33 rows in
        consecutive cycles ahead of the pass.
-     - TEST_2
+     - ``cov_stagger_1024``, ``cov_stagger_1056``
    * - 3
      - With export reads only in free cycles, an export reaches about row 25
        before the next pass overwrites the slot, even on an idle bus.
      - Target missed
      - Export row reads go ahead of the pass into a row buffer, so truncation
        needs a stalled bus.
-     - TEST_3
+     - ``cov_stagger_1024``, ``cov_export_stall``
    * - 4
      - A reload of a nulled channel with a new shift applies that shift to old
        projected weights until the next commit.
      - Data corruption
      - A shift word per {bank, slot}, written by the projector and chosen with
        the latched bank bits.
-     - TEST_4
+     - ``weight_reload_nulled``
    * - 5
      - A weight group for a channel lands between the projector's two reads of
        it, so w' mixes old and new weights and the null leaks.
      - Data corruption
      - The projector locks its channel from its first quiescent read to its
        last. A group for a locked channel waits.
-     - TEST_5
+     - ``solver_load_during_projection``
    * - 6
      - A slot mapped to a channel never loaded projects leftover RAM contents
        and sets use-projected.
      - Data corruption
      - A solve of an unloaded channel commits rank 0.
-     - TEST_6
+     - ``solver_unloaded_channel``
    * - 7
      - An all-zero window gives rank 4 and zero columns as the warm start, so
        the slot never nulls again.
@@ -72,7 +72,7 @@ Findings on the plan
        rank needs lambda > 0 and lambda > alpha sigma^2, a zero matrix gives
        rank 0 without iterating, and a solve that keeps no column invalidates
        the warm start.
-     - TEST_7
+     - ``solver_zero_then_interferer``
    * - 8
      - A commit and a remap at the same boundary let the old channel's
        projected weights run on the new channel, and a solve in flight writes
@@ -80,34 +80,34 @@ Findings on the plan
      - Data corruption
      - The remap is applied first at a boundary, and the warm-start write
        checks the slot generation.
-     - TEST_8
+     - ``solver_remap_at_commit``, ``solver_remap_in_flight``
    * - 9
      - Projected weights can exceed the largest quiescent element and saturate
        in 12 bits, and small quiescent weights lose the null to rounding.
      - Target missed
      - The projector scales each beam's w' into the top octave of 12 bits and
        compensates in the bank shift word.
-     - TEST_9
+     - ``solver_full_weights``, ``solver_small_weights``, ``solver_small_weights_4096``
    * - 10
      - With 128 entries of FIFO slack, ready low for 200 of every 1,000 cycles
        drops spectra.
      - Target at risk
      - The output FIFO holds 1536 entries, one spectrum plus 512.
-     - TEST_10
+     - ``rate_random_ready``, ``rate_ready_bursts``
    * - 11
      - Unmapped slots raise their failure counts, so stale interrupts fire for
        slots that were never in use.
      - Minor
      - An unmapped close is counted but is not a failure, and a remap clears
        the count.
-     - TEST_11
+     - ``cov_stale_unmapped``
    * - 12
      - An early sos on a channel boundary at one beat a cycle needs two FIFO
        writes in one cycle.
      - Minor
      - The serializer holds the latest beat and marks it with TLAST and the
        error flag on an abort.
-     - TEST_12
+     - ``framing_early_sos_boundary``, bf unit bench
 
 Second reading
 --------------
@@ -129,7 +129,7 @@ Second reading
      - The address is held until accepted, that burst is sent with strobes
        off and a correct WLAST, and the export is counted as skipped with no
        further burst.
-     - TEST_13
+     - ``cov_export_stall``
    * - 14
      - With the input stopped during a solve, the projector's lock waits for a
        commit that needs a boundary, while the host waits for the ring, which
@@ -137,21 +137,21 @@ Second reading
      - Hang
      - The lock is released after the projector's last quiescent read. A
        commit already requested still applies.
-     - TEST_14
+     - ``review_load_input_stopped``
    * - 15
      - With the previous spectrum's last beat still in the serializer's hold,
        a spectrum admitted with exactly 1,024 free entries overflows by one
        beat if output ready stays low.
      - Data corruption
      - The admission test counts an occupied hold as a used entry.
-     - TEST_15
+     - ``drop_held_beat_fill``, bf unit bench
    * - 16
      - A late close has no magnitude OR of its own slot, so ``qh_bfp`` can pick
        too small an exponent and overflow the mantissas.
      - Data corruption
      - The ACM keeps each slot's OR from its latest accumulation and reports
        it with the close.
-     - TEST_16
+     - ``review_late_close_or``, acm unit bench
    * - 17
      - Marks cleared when the ACM reaches the slot are still pending when the
        next spectrum's tags are recorded, so a start or close is applied to two
@@ -159,7 +159,7 @@ Second reading
      - Data corruption
      - Marks are attached when a capture begins and cleared when that half is
        handed over. An aborted half leaves them pending.
-     - TEST_17
+     - ``review_marks_reverse_map``, ``cov_lost_marks``
    * - 18
      - A dropped column replaced by the same basis vector every iteration keeps
        a large Rayleigh quotient, Sigma lambda exceeds the trace, sigma^2 floors
@@ -167,4 +167,4 @@ Second reading
      - Data corruption
      - A substituted basis vector is orthogonalized against the other columns
        and normalized before R·V, and lambda is summed over kept columns only.
-     - TEST_18
+     - ``review_collapse_rank``, solver unit bench

@@ -546,3 +546,20 @@ Where the documents leave a choice, these tests assume the following.
   close also raises ``STALE``.
 * The word read from a memory window of a store that was never written is not
   checked, only its OKAY response.
+
+Mutation testing
+----------------
+
+``dv/mutants/table.tsv`` holds 30 deliberate one-line faults, drawn once by
+``scripts/mutants draw`` with ``shuf`` over the units' RTL, 15 in control
+logic and 15 in datapath, each from a fixed, ordered list of operators. Each
+row names the test that must catch it. ``make mutants`` applies every row to a
+copy of the RTL under the build folder, never to ``rtl/``, builds the named
+test against the copy and runs it with seed 1. A failing test or a tripped
+assertion or watchdog is a kill. A build error or a wall-clock time-out is not.
+
+The first full run killed 28 of 30. Mutant m14 (a collapsed column left marked
+kept) survived because the solver bench never checked which columns were kept,
+and the bench now does. Mutant m25 changes the default of a read mux whose
+default only reaches a read that is answered with SLVERR and zero data, so it
+cannot be seen at the ports, and it is waived in the table with that reason.

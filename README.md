@@ -1,0 +1,85 @@
+# Quahog-RFI
+
+Quahog-RFI is a 32-input, 8-beam spatial RFI-nulling beamformer in
+SystemVerilog for one 600 MHz clock on ASAP7. It forms beams in 256 coarse
+channels and, in up to 32 of them, estimates up to four interferers from the
+channel's own array covariance and projects them out of the beam weights.
+
+```
+ s_axis ──► qh_ingest ──beats──► qh_bf ──► output FIFO ──► m_axis
+              │  snapshots          ▲ 64 weights a cycle
+              ▼                     │
+           qh_acm ◄── qh_sched ───► qh_wstore ◄── qh_dma ◄──► m_axi
+              │  close readout      ▲ idle-bank rows     ▲ export
+              ▼                     │                    │
+           qh_bfp ──► qh_mvu ◄──► qh_mgs ──► qh_proj     │
+ s_axil ──► qh_regs (registers, counters, interrupts, memory read window) ──► irq
+```
+
+## Features
+
+- 64 complex three-multiply MACs a beat, four-beat accumulation, per-beam shift
+  with round half up and saturation to 16+16 bits, one beat a cycle sustained.
+- Whole-spectrum admission to a 1536-entry output FIFO; dropped spectra are
+  counted and flagged on the next spectrum, and nothing upstream stalls.
+- Framing checks with resynchronisation, per-input clip counters, and a
+  256-entry channel-to-slot table whose shadow takes effect at a boundary.
+- Covariance of up to 32 slots: 16 complex MAC lanes over the 528-entry upper
+  triangle, exact 32+32-bit sums, staggered windows of 1,024 to 16,384 spectra.
+- One shared solver: block floating point, orthogonal iteration with modified
+  Gram-Schmidt on two pipelined 18x18 complex MACs, rank decision against the
+  noise eigenvalue, warm start per slot, projection w' = w - Q(Q^H w) with
+  per-beam requantization, and a bank switch at a spectrum boundary.
+- Host weight loads from a descriptor ring and per-slot covariance export over
+  AXI4, control and status over AXI4-Lite.
+
+Periodic statistics export is not built; see the known-issues list.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, one module per file, with `qh_top.f`, `qh_checkers.f` and per-unit file lists; `rtl/asap7/` holds simulation models of the ASAP7 macros |
+| `dv/` | C++ Verilator harness (`dv/tb`), transaction-level model (`dv/model`), NumPy scenarios and reference projector (`dv/scenarios`, `dv/ref`), unit benches (`dv/unit`), mutation table (`dv/mutants`) |
+| `doc/` | specification, interface, unit documents, verification plan, design review, known issues |
+| `syn/` | lint waivers, elaboration script, synthesis and layout configuration |
+| `sw/qh_regs.h` | register header for software |
+
+## Running
+
+`make lint` runs Verilator `-Wall` and slang on the simulation build and on
+the ASAP7 build. `make elab` has Yosys read the whole design and reject any
+latch, combinational loop, undriven or multiply driven net. `make test` runs
+the unit benches and the top-level tests in `dv/tb/tests.list`, and
+`make test-long` the 4,096-spectrum solver targets. `make coverage` runs the
+same benches and list with coverage on, `make formal` the SymbiYosys proofs,
+and `make mutants` the mutation table. `make synth`, `make storage` and
+`make pnr` run the ASAP7 flow (see the synthesis document).
+
+The test command of this repository is `make ci` (lint, elab, coverage,
+formal and the mutants of the units in `dv/mutants/ci_units`), which `.ci/run`
+calls after installing what is missing.
+
+The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, a C++17 compiler, Python 3 with NumPy and, for synthesis, the
+OpenROAD flow scripts with the ASAP7 platform.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| dropped spectra, 1,000 spectra at full input rate, output ready 80% random | 0 | 0 | `make test` (rate_random_ready) |
+| dropped spectra, output ready low in bursts of up to 700 cycles at 80% | 0 | 0 | `make test` (rate_ready_bursts) |
+| window close to first spectrum on new weights, rank 4, 8 iterations | 40,000 cycles | 26,112 | `make test` (solver_latency) |
+| interferer power at the beam output from quiescent, summed over the 8 beams, 1 interferer at 10 / 25 / 40 dB INR, 4,096-spectrum window | -40 dB | -48.1 / -63.0 / -69.1 dB | `make test-long` (solver_inr10, solver_inr25, solver_inr40) |
+| the same, four interferers, worst interferer | -40 dB | -46.5 dB | `make test-long` (solver_four) |
+| look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB | `make test-long` |
+| worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
+| on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 | `make storage` |
+| line and branch coverage of the RTL | 90% | 98.4% and 96.0% | `make coverage` |
+| mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make mutants` |
+
+Suppression is measured on the beam output summed over the eight beams.
+Beam by beam, the 40 dB figure is missed in some beams at 10 dB INR and with
+four interferers, and the double-precision projector misses about the same
+beams; see the known-issues list.
