@@ -1,7 +1,7 @@
 Quahog-RFI verification plan
 ============================
 
-The block is verified at its top level by a C++ testbench around the Verilated
+The block is tested at its top level by a C++ testbench around the Verilated
 ``qh_top``. Every port is driven or answered by a testbench component, and every
 output spectrum is compared with a transaction-level reference model written
 from the specification. Tests run from a random initial state
