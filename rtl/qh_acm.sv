@@ -165,9 +165,7 @@ module qh_acm
       .ram_waddr    (ram_waddr),
       .ram_wdata    (ram_wdata),
       .ahead1_valid (ahead1_valid),
-      .ahead1_addr  (ahead1_addr),
-      .ahead2_valid (ahead2_valid),
-      .ahead2_addr  (ahead2_addr)
+      .ahead1_addr  (ahead1_addr)
   );
 
   assign bfp_acc.rdata = port_rdata;
@@ -175,7 +173,7 @@ module qh_acm
   assign export_acc.rdata = port_rdata;
   assign export_acc.stale = port_stale;
 
-  // a granted port read takes the ram and holds the pass for that cycle
+  // a port read takes the ram in the cycle after its grant and holds the pass
   assign stall = port_re;
   assign ram_re = pass_re || port_re;
   assign ram_raddr = port_re ? port_raddr : pass_raddr;

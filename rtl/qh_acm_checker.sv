@@ -48,6 +48,7 @@ module qh_acm_checker
   logic [NumSlots-1:0] held_q;
   logic outstanding_q;
 
+  logic granted;
   slot_t read_slot;
   tri_row_idx_t read_row;
   int unsigned read_addr;
@@ -83,13 +84,15 @@ module qh_acm_checker
     end
   end
 
+  // forwarding is checked against the pipeline as it stands at the grant
+  assign granted = bfp_gnt || export_gnt;
   assign read_slot = bfp_req ? bfp_slot : export_slot;
   assign read_row = bfp_req ? bfp_row : export_row;
   assign read_addr = int'(read_slot) * TriRows + int'(read_row);
   assign read_zero = fresh[read_slot];
-  assign hit2 = ahead2_valid && ahead2_addr == port_raddr;
-  assign hit1 = ahead1_valid && ahead1_addr == port_raddr;
-  assign hit_now = ram_we && ram_waddr == port_raddr;
+  assign hit2 = ahead2_valid && int'(ahead2_addr) == read_addr;
+  assign hit1 = ahead1_valid && int'(ahead1_addr) == read_addr;
+  assign hit_now = ram_we && int'(ram_waddr) == read_addr;
   assign pass_hazard = (ahead2_valid && ahead2_addr == pass_raddr)
       || (ahead1_valid && ahead1_addr == pass_raddr) || (ram_we && ram_waddr == pass_raddr);
 
@@ -145,29 +148,33 @@ module qh_acm_checker
   ));
   a_one_ram_read :
   assert property (@(posedge clk) disable iff (!rst_n) port_re |-> !pass_re);
+  a_port_read_next :
+  assert property (@(posedge clk) disable iff (!rst_n) port_re == $past(granted));
   a_port_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_re |-> int'(port_raddr) == read_addr && read_addr < AccDepth);
+      granted |-> read_addr < AccDepth ##1 int'(port_raddr) == $past(
+      read_addr
+  ));
 
   // forwarding, newest write first
   a_forward_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_re && !read_zero && hit2 |-> ##AccReadLatency port_rdata == ram_wdata);
+      granted && !read_zero && hit2 |-> ##AccReadLatency port_rdata == ram_wdata);
   a_forward_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_re && !read_zero && !hit2 && hit1 |-> ##AccReadLatency
+      granted && !read_zero && !hit2 && hit1 |-> ##AccReadLatency
       port_rdata == $past(
       ram_wdata, 1
   ));
   a_forward_now :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_re && !read_zero && !hit2 && !hit1 && hit_now |-> ##AccReadLatency
+      granted && !read_zero && !hit2 && !hit1 && hit_now |-> ##AccReadLatency
       port_rdata == $past(
       ram_wdata, 2
   ));
   a_fresh_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_re && read_zero |-> ##AccReadLatency port_rdata == '0);
+      granted && read_zero |-> ##AccReadLatency port_rdata == '0);
 
   // the pass never reads a row that is still on its way to the ram
   a_pass_no_hazard :

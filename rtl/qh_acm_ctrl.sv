@@ -206,15 +206,17 @@ module qh_acm_ctrl
       end
 
       StateRows: begin
+        // The next slot is selected by state alone so that the window state
+        // update sees the late free checks only at its enable.
+        begin_slot = next_slot_q;
+        begin_start = next_tag.start;
+        begin_clipped = next_tag.clipped;
+        begin_gen = next_tag.gen;
+        begin_base = next_base_q;
         if (issue_fire && last_row) begin
           if (seamless) begin
             take = 1'b1;
             begin_rows = 1'b1;
-            begin_slot = next_slot_q;
-            begin_start = next_tag.start;
-            begin_clipped = next_tag.clipped;
-            begin_gen = next_tag.gen;
-            begin_base = next_base_q;
           end else begin
             state_next = StateNext;
           end

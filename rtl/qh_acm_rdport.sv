@@ -26,40 +26,41 @@ module qh_acm_rdport
     input  logic         [AddrWidth-1:0] ram_waddr,
     input  acc_row_t                     ram_wdata,
     input  logic                         ahead1_valid,
-    input  logic         [AddrWidth-1:0] ahead1_addr,
-    input  logic                         ahead2_valid,
-    input  logic         [AddrWidth-1:0] ahead2_addr
+    input  logic         [AddrWidth-1:0] ahead1_addr
 );
 
   localparam int unsigned RowShift = $clog2(TriRows - 1);
 
   typedef logic [AddrWidth-1:0] addr_t;
 
-  // where the newest value of the row is when the read completes
+  // where the newest value of the row is when the ram read completes
   typedef enum logic [1:0] {
     SourceRam,
     SourceWriteNow,
-    SourceWrite1,
-    SourceWrite2
+    SourceWriteNext
   } source_e;
 
   typedef struct packed {
-    logic    valid;
-    logic    to_bfp;
-    logic    zero;
-    logic    stale;
-    source_e source;
+    logic valid;
+    logic to_bfp;
+    logic zero;
+    logic stale;
+  } request_t;
+
+  typedef struct packed {
+    request_t request;
+    source_e  source;
   } read_t;
 
   logic granted;
   slot_t read_slot;
   tri_row_idx_t read_row;
   addr_t read_addr;
-  read_t read_now;
-  read_t read1_q;
-  read_t read2_q;
+  request_t request_q;
+  addr_t request_addr_q;
+  source_e source;
+  read_t read_q;
   acc_row_t forward_q;
-  acc_row_t data_q;
 
   // the solver's readout wins over export
   assign bfp_gnt = rst_n && bfp_req;
@@ -72,62 +73,71 @@ module qh_acm_rdport
   // 33 rows a slot, so the base is slot*32 + slot
   assign read_addr = (addr_t'(read_slot) << RowShift) + addr_t'(read_slot) + addr_t'(read_row);
 
-  assign ram_re = granted;
-  assign ram_raddr = read_addr;
+  // The ram is read in the cycle after the grant, so the pass stall comes
+  // from a flop and not from the requests. Zero and stale are taken at the
+  // grant.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= '{
+          valid: granted,
+          to_bfp: bfp_req,
+          zero: fresh[read_slot],
+          stale: !readable[read_slot]
+      };
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (granted) begin
+      request_addr_q <= read_addr;
+    end
+  end
+
+  assign ram_re = request_q.valid;
+  assign ram_raddr = request_addr_q;
+
+  // A row in S1 at the read was in S0 at the grant, so its ram copy from
+  // before the accumulation is returned and S1 is not compared.
   always_comb begin
-    read_now = '{
-        valid: granted,
-        to_bfp: bfp_req,
-        zero: fresh[read_slot],
-        stale: !readable[read_slot],
-        source: SourceRam
-    };
-    if (ahead2_valid && ahead2_addr == read_addr) begin
-      read_now.source = SourceWrite2;
-    end else if (ahead1_valid && ahead1_addr == read_addr) begin
-      read_now.source = SourceWrite1;
-    end else if (ram_we && ram_waddr == read_addr) begin
-      read_now.source = SourceWriteNow;
+    source = SourceRam;
+    if (ahead1_valid && ahead1_addr == request_addr_q) begin
+      source = SourceWriteNext;
+    end else if (ram_we && ram_waddr == request_addr_q) begin
+      source = SourceWriteNow;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read1_q <= '0;
-      read2_q <= '0;
+      read_q <= '0;
     end else begin
-      read1_q <= read_now;
-      read2_q <= read1_q;
+      read_q <= '{request: request_q, source: source};
     end
   end
 
-  // A row written in the grant cycle is missed by the ram read, so the
-  // write data is held for the next cycle.
+  // a row written in the read cycle is missed by the ram
   always_ff @(posedge clk) begin
-    if (granted && read_now.source == SourceWriteNow) begin
+    if (request_q.valid && source == SourceWriteNow) begin
       forward_q <= ram_wdata;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read1_q.valid) begin
-      if (read1_q.zero) begin
-        data_q <= '0;
-      end else begin
-        case (read1_q.source)
-          SourceWriteNow: data_q <= forward_q;
-          SourceWrite1:   data_q <= ram_wdata;
-          default:        data_q <= ram_rdata;
-        endcase
-      end
+  always_comb begin
+    if (read_q.request.zero) begin
+      rdata = '0;
+    end else begin
+      case (read_q.source)
+        SourceWriteNext: rdata = ram_wdata;
+        SourceWriteNow:  rdata = forward_q;
+        default:         rdata = ram_rdata;
+      endcase
     end
   end
 
-  // a row two cycles from its write is taken from the write port itself
-  assign rdata = (read2_q.source == SourceWrite2 && !read2_q.zero) ? ram_wdata : data_q;
-  assign stale = read2_q.stale;
-  assign bfp_rvalid = rst_n && read2_q.valid && read2_q.to_bfp;
-  assign export_rvalid = rst_n && read2_q.valid && !read2_q.to_bfp;
+  assign stale = read_q.request.stale;
+  assign bfp_rvalid = rst_n && read_q.request.valid && read_q.request.to_bfp;
+  assign export_rvalid = rst_n && read_q.request.valid && !read_q.request.to_bfp;
 
 endmodule

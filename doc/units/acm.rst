@@ -57,8 +57,9 @@ port read adds one cycle.
 Pipeline
 --------
 
-The row path is five stages. A granted port read holds the first two stages for
-one cycle and leaves a bubble behind them. The later stages never stall.
+The row path is five stages. A port read holds the issue and S0 stages for one
+cycle, the cycle after its grant, and leaves a bubble behind them. The later
+stages never stall.
 
 ======= =================================================================
 stage   work
@@ -153,11 +154,15 @@ read granted in cycle g returns ``rvalid`` on its own port with ``rdata`` and
 ``stale`` in cycle g + ``AccReadLatency`` (g + 2). ``rdata`` and ``stale`` are
 shared by the two ports.
 
-A granted read takes the RAM read port in its cycle and holds the pass. It
-returns the row as it stands after every accumulation the pass issued before
-cycle g. A row still in S1 to S3 is forwarded from the write path, and a row
-held in the issue or S0 stage is returned as it was before that accumulation.
-A fresh slot returns zero.
+The request is registered in cycle g, and the read takes the RAM read port and
+holds the pass in cycle g + 1. The stall is driven from a flop because a stall
+taken straight from ``req`` does not reach the issue logic and the window state
+within the 600 MHz cycle. ``rdata`` comes from the RAM output through the
+forwarding select and is not registered again. The read returns the row as it
+stands after every accumulation that had reached S1 by cycle g. Such a row is
+forwarded from the write path while it is still in flight, and a row in the
+issue or S0 stage in cycle g is returned as it was before that accumulation. A
+fresh slot returns zero.
 
 ``stale`` is low when the slot's readable bit was set in cycle g. The bit is set
 in the ``close.valid`` cycle of the slot and cleared when the pass takes the slot
@@ -186,10 +191,10 @@ Checker
   one-cycle ``close.valid``, no close while one is outstanding, ``close.done``
   only for an outstanding close
 * no accumulator write to a slot between its close and ``close.done``
-* the grant rules, the port latency both ways, one RAM read per cycle and the
-  port address ``slot*33 + row``
-* a port read of a row in S1, S2 or S3 returns the value written by that row,
-  and a read of a fresh slot returns zero
+* the grant rules, the port latency both ways, the RAM read in the cycle after
+  the grant, one RAM read per cycle and the port address ``slot*33 + row``
+* a port read of a row in S1, S2 or S3 in the grant cycle returns the value
+  written by that row, and a read of a fresh slot returns zero
 * no pass read of a row that is still in S1 to S3
 * the quiet ports in reset
 

@@ -84,7 +84,7 @@ Setup slack is the worst at WC and hold slack the worst at BC.
 unit     cells   area (um2) setup WC (ps) hold BC (ps)
 ======== ======= ========== ============= ============
 bf       189,761 29,120     +131          +9
-acm      128,109 52,337     -167          +8
+acm      128,050 52,060     +378          +8
 wstore   99,190  94,239     +387          -30
 bfp      23,491  4,358      +563          -30
 sched    6,302   749        +442          +23
@@ -101,26 +101,20 @@ completed and has changed a little since, so they are preliminary. The other
 units were synthesized from their present RTL, ``qh_dma``, ``qh_mgs`` and
 ``qh_proj`` after their fixes.
 
-Setup failures
---------------
+Setup fixes
+-----------
 
-========= ============================= ==================================== =======
-unit      start                         end                                  slack
-========= ============================= ==================================== =======
-acm       ``export_acc.req`` (input)    ``u_ctrl.snap_count_q`` (all bits)   -167 ps
-========= ============================= ==================================== =======
-
-In ``qh_acm`` the read port's request is granted in its own cycle
-(``qh_acm_rdport``) and becomes ``stall``, which gates ``issue_fire``, then
-``begin_rows``, then the update of ``snap_count_q[begin_slot]`` through a
-32-way select, all in one cycle.
-
-Three other units failed in the first run and were fixed in the RTL. The
-projector's vector command was an unregistered beam multiplexer driving
-``vec.cmd`` (-140 ps), the scalar unit of ``qh_mgs`` selected its operands in
-the cycle of the first multiply stage (-5 ps), and the export's skip event
-came straight from the close information (-0.6 ps). The figures in the table
-above are from the re-synthesized units.
+Every unit meets setup at WC. Four units failed in the first run and were
+fixed in the RTL. In ``qh_acm`` a read-port request granted in its own cycle
+became the pass stall, which gated the update of ``snap_count_q[begin_slot]``
+through a 32-way select in the same cycle (-167 ps), so the RAM read of a
+granted request now happens one cycle after the grant, from registered
+address and flags, with the port's latency unchanged. The projector's vector
+command was an unregistered beam multiplexer driving ``vec.cmd`` (-140 ps),
+the scalar unit of ``qh_mgs`` selected its operands in the cycle of the first
+multiply stage (-5 ps), and the export's skip event came straight from the
+close information (-0.6 ps). The table above is from the re-synthesized
+units.
 
 The multiplier stage of ``qh_bf`` is its worst path (``u_array.sample_re``
 to ``u_cmac.k1``, +131 ps), followed by the four-beat accumulator
