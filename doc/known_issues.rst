@@ -48,7 +48,7 @@ Checks not run or not in CI
        and hold repair in layout is expected to add the delay, which has not
        been checked because layout was not run.
    * - Coverage cover points
-     - ``make coverage`` measures lines and branches (98.4% and 96.0% in
+     - ``make coverage`` measures lines and branches (98.3% and 96.1% in
        total). The verification plan has no cover points and the RTL has no
        covergroups yet, so none are measured. ``qh_regs`` on its own reaches
        88.7% of its branches.

@@ -77,7 +77,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +61 ps worst (qh_mvu), every unit met | `make -C syn synth-unit` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 | `make storage` |
-| line and branch coverage of the RTL | 90% | 98.4% and 96.0% | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% and 96.1% | `make coverage` |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 
 Suppression is measured on the beam output summed over the eight beams.
