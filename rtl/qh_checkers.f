@@ -22,4 +22,5 @@ rtl/qh_sched_bind.sv
 rtl/qh_sched_checker.sv
 rtl/qh_wstore_bind.sv
 rtl/qh_wstore_checker.sv
+rtl/qh_commit_model_checker.sv
 rtl/qh_formal_props_checker.sv

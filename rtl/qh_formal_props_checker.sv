@@ -19,31 +19,26 @@ module qh_formal_props_checker
     input logic [NumSlots-1:0] active_bank
 );
 
-  // reference commit, decided at the first boundary after the request
-  logic expected_valid;
+  // reference commit, one model for simulation and proof
+  logic  expected_valid;
   slot_t expected_slot;
-  gen_t expected_gen;
-  logic expected_quiescent;
-  logic expected_match;
-  assign expected_match = expected_valid && gen[expected_slot] == expected_gen;
+  logic  expected_quiescent;
+  logic  expected_match;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expected_valid <= 1'b0;
-    end else if (commit_req && !expected_valid) begin
-      expected_valid <= 1'b1;
-    end else if (boundary) begin
-      expected_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit_req && !expected_valid) begin
-      expected_slot <= commit_slot;
-      expected_gen <= commit_gen;
-      expected_quiescent <= commit_quiescent;
-    end
-  end
+  qh_commit_model_checker u_model (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .boundary          (boundary),
+      .gen               (gen),
+      .commit_req        (commit_req),
+      .commit_slot       (commit_slot),
+      .commit_gen        (commit_gen),
+      .commit_quiescent  (commit_quiescent),
+      .expected_valid    (expected_valid),
+      .expected_slot     (expected_slot),
+      .expected_quiescent(expected_quiescent),
+      .expected_match    (expected_match)
+  );
 
   // previous cycle, held here so that no property mixes sampling regions
   logic past_valid;

@@ -88,31 +88,26 @@ module qh_wstore_bank_formal
     if (rst_n && commit_req) assume (!commit_pending);
   end
 
-  // reference commit: taken when none is pending, decided at the next boundary
-  logic expected_valid;
+  // reference commit: one model for simulation and proof
+  logic  expected_valid;
   slot_t expected_slot;
-  gen_t expected_gen;
-  logic expected_quiescent;
-  logic expected_match;
-  assign expected_match = expected_valid && gen[expected_slot] == expected_gen;
+  logic  expected_quiescent;
+  logic  expected_match;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expected_valid <= 1'b0;
-    end else if (commit_req && !expected_valid) begin
-      expected_valid <= 1'b1;
-    end else if (boundary) begin
-      expected_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit_req && !expected_valid) begin
-      expected_slot <= commit_slot;
-      expected_gen <= commit_gen;
-      expected_quiescent <= commit_quiescent;
-    end
-  end
+  qh_commit_model_checker u_model (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .boundary          (boundary),
+      .gen               (gen),
+      .commit_req        (commit_req),
+      .commit_slot       (commit_slot),
+      .commit_gen        (commit_gen),
+      .commit_quiescent  (commit_quiescent),
+      .expected_valid    (expected_valid),
+      .expected_slot     (expected_slot),
+      .expected_quiescent(expected_quiescent),
+      .expected_match    (expected_match)
+  );
 
   // previous cycle
   logic past_valid;
@@ -148,8 +143,8 @@ module qh_wstore_bank_formal
     always_comb begin
       if (past_valid && rst_n &&
           (active_bank[index] != past_bank[index] || (use_projected[index] && !past_use[index]))) begin
-        a_commit_match : assert (past_boundary && past_match && past_slot == slot_t'(index) &&
-            !past_quiescent);
+        a_commit_match :
+        assert (past_boundary && past_match && past_slot == slot_t'(index) && !past_quiescent);
       end
     end
   end
@@ -158,7 +153,8 @@ module qh_wstore_bank_formal
   always_comb begin
     if (past_valid && rst_n) begin
       a_applied : assert (commit_applied == (past_boundary && past_match));
-      a_discarded : assert (commit_discarded == (past_boundary && past_commit_valid && !past_match));
+      a_discarded :
+      assert (commit_discarded == (past_boundary && past_commit_valid && !past_match));
       if (past_boundary && past_match && !past_quiescent) begin
         a_flip : assert (active_bank[past_slot] != past_bank[past_slot]);
       end
@@ -173,9 +169,9 @@ module qh_wstore_bank_formal
 
   // one bank per slot for a whole spectrum
   slot_t watched;
-  logic watched_read;
-  logic spectrum_open;
-  logic spectrum_bank;
+  logic  watched_read;
+  logic  spectrum_open;
+  logic  spectrum_bank;
   assign watched_read = req && slot == watched;
 
   // any slot, chosen by the solver and then held
