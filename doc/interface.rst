@@ -293,7 +293,8 @@ offset  name                    access reset event counted
 0x234   CNT_OUTCOME_OVERRUN     WC     0     close outcome overrun
 0x238   CNT_SATURATIONS         WC     0     projected weights saturated after a clamped
                                              shift, several per cycle
-0x23C   CNT_EXPORT_DONE         WC     0     covariance export record completed
+0x23C   CNT_EXPORT_DONE         WC     0     covariance export record finished, a truncated
+                                             record included
 0x240   CNT_EXPORT_SKIPPED      WC     0     covariance export skipped
 0x244   CNT_EXPORT_TRUNCATED    WC     0     covariance export record truncated
 0x248   CNT_WRITE_ERRORS        WC     0     export write response other than OKAY
@@ -301,10 +302,13 @@ offset  name                    access reset event counted
 0x250   CNT_WEIGHT_GROUPS       WC     0     weight-load group written to the weight store
 0x254   CNT_SOLVES_DONE         WC     0     subspace solve finished
 0x258   CNT_STALE_EVENTS        WC     0     slot reached its stale limit
+0x25C   CNT_STATS_DONE          WC     0     statistics record finished
+0x260   CNT_STATS_SKIPPED       WC     0     statistics record skipped
 ======= ======================= ====== ===== ================================================
 
 Every counter, the clip counters included, is 32 bits and saturates at
-2^32 - 1. A write of any value with a full strobe clears it. A framing error
+2^32 - 1. A write of any value with a full strobe clears it. Neither a read
+nor a statistics record clears a counter. A framing error
 or a clipped sample reaches its counter two cycles after the cycle in which its
 beat is accepted. A read samples the counter in the cycle after its address
 handshake, so it includes every event that reached the counter up to and
@@ -320,7 +324,8 @@ Slot status
 offset        name          access reset fields
 ============= ============= ====== ===== =======================================
 0x300 + 4 s   SLOT_STATUS s RO     0     see below
-0x380 + 4 s   SLOT_RESULT s RO     0     RANK (2:0), ITERATIONS (15:8), VALID (31)
+0x380 + 4 s   SLOT_RESULT s RO     0     RANK (2:0), ITERATIONS (15:8), KEPT (19:16),
+                                           VALID (31)
 ============= ============= ====== ===== =======================================
 
 ``SLOT_STATUS`` s (s = 0 to 31) is read from the schedule unit.
@@ -335,6 +340,8 @@ bits  field         meaning
 4     CLOSE_PENDING a close mark waits for a snapshot half to carry it
 5     SOLVING       the solver is working on this slot
 6     SHORT         the open window is short
+7     ACTIVE_BANK   the projected bank that the slot's channel reads while
+                    USE_PROJECTED is set
 11:8  FAIL_COUNT    consecutive-failure count, saturating at 15
 14:12 LAST_OUTCOME  0 solved, 1 unmapped, 2 short, 3 clipped, 4 overrun
 15    OUTCOME_SEEN  LAST_OUTCOME holds an outcome
@@ -342,8 +349,14 @@ bits  field         meaning
 31:24 CHANNEL       channel in the active table, valid when MAPPED
 ===== ============= ==========================================================
 
-``SLOT_RESULT`` s holds the rank and iteration count of the slot's last
-finished solve. VALID is set by the first solve of the slot after reset.
+``SLOT_STATUS.USE_PROJECTED`` and ``ACTIVE_BANK`` are the values latched for
+the beamformer at a spectrum boundary. They change in the boundary cycle at
+which the beamformer switches, so a read whose sampling cycle (the cycle after
+its address handshake) comes after that boundary returns the new values, and
+an earlier read the old ones.
+
+``SLOT_RESULT`` s holds the rank, the iteration count and the kept-column mask
+of the slot's last finished solve (bit k of KEPT for column k). VALID is set by the first solve of the slot after reset.
 
 Descriptor ring and export
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,10 +376,14 @@ offset  name           access reset fields
 0x428   EXPORT_ENABLE  RW     0     SLOTS (31:0): export slot s when bit s is set
 0x42C   EXPORT_PERIOD  RW     0     VALUE (7:0)
 0x430   AW_TIMEOUT     RW     1024  VALUE (15:0): cycles
+0x440   STATS_BASE_LO  RW     0     ADDR (31:12): STATS_BASE bits 31:12
+0x444   STATS_BASE_HI  RW     0     ADDR (7:0): STATS_BASE bits 39:32
+0x448   STATS_PERIOD   RW     0     VALUE (15:0): spectra between statistics
+                                    records, 0 stops them
 ======= ============== ====== ===== =============================================
 
-``RING_BASE`` is 16-byte aligned and ``EXPORT_BASE`` 8-byte aligned, so their
-low address bits read as zero. ``RING_STATUS.ERROR`` is set when the ring stops
+``RING_BASE`` is 16-byte aligned, ``EXPORT_BASE`` 8-byte aligned and
+``STATS_BASE`` 4 KB aligned, so their low address bits read as zero. ``RING_STATUS.ERROR`` is set when the ring stops
 on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
 behaviour is given in the specification, section Host memory.
@@ -426,7 +443,7 @@ Host memory
 -----------
 
 The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
-4 KB boundary, ID 0 for weight-load reads and ID 1 for export writes.
+4 KB boundary, ID 0 for weight-load reads and ID 1 for covariance and statistics writes.
 
 Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
 Bits 39:0 of the first 64-bit word are the address of the channel's 1032-byte
@@ -466,6 +483,68 @@ every row has been read, the remaining beats go out with strobes off and the
 status beat marks the record truncated. A write response other than OKAY is
 counted and raises an interrupt.
 
+Statistics records
+~~~~~~~~~~~~~~~~~~
+
+While ``STATS_PERIOD`` is not zero, a statistics record comes due at every
+``STATS_PERIOD``-th spectrum boundary, counted from the cycle in which the
+write of ``STATS_PERIOD`` takes effect. A boundary in that cycle belongs to
+the new count. Writing 0 stops further records, and a record already on the
+bus is finished. Every record is written to the same place, ``STATS_BASE``,
+so software copies a record out before the next one is due.
+
+The record is captured at the boundary that makes it due. Every field
+holds the value a register read sampling in the cycle after that boundary
+would return, so counter fields include every event that reached the counter
+up to and including the boundary cycle, and slot fields hold the state in
+force for the spectrum that the boundary starts. Nothing that happens while
+the record is being written changes it.
+
+The record is 159 beats of 64 bits (1,272 bytes), written in order in bursts
+of 16 beats with the status beat last. Its 32-bit words are placed with the
+lower-numbered word in bits 31:0.
+
+======= ===================================================================
+beat    contents
+======= ===================================================================
+0       SEQUENCE in 15:0, FORMAT (1) in 23:16, SPECTRUM in 63:32
+1-13    event counters 0x200 to 0x260 in offset order, two a beat, bits
+        63:32 of beat 13 zero
+14-29   clip counters 0 to 31, two a beat
+30-157  four beats for each slot s, from beat 30 + 4s:
+        ``SLOT_STATUS`` s and ``SLOT_RESULT`` s; lambda 0 and lambda 1;
+        lambda 2 and lambda 3; sigma^2 and a zero word
+158     status: bit 0 complete, SEQUENCE in 63:48
+======= ===================================================================
+
+SEQUENCE is the statistics sequence number. It starts at 0 after reset and is
+used up by every record started on the bus, one whose first address timed out
+included. SPECTRUM is the schedule's number of the spectrum that the boundary
+starts, counted from the schedule's last restart as in the specification,
+section Snapshots and windows, and it holds its last value while the schedule
+is stopped.
+
+Lambda k is the Rayleigh-quotient estimate of column k of the slot's last
+finished solve, and sigma^2 its noise eigenvalue (trace - sum of the kept
+lambdas) / (32 - d). Each is an IEEE 754 binary32 value in the units of the
+exported covariance entries, R summed over the window. The solver's 18-bit
+mantissa fills the top 18 bits of the significand, so the conversion is exact.
+A column that was not kept, or lies beyond the solve's column count, reads
+0.0, and so do all five values of a slot that has not finished a solve since
+reset.
+
+A statistics record that comes due while the write side carries a covariance
+record or an earlier statistics record is skipped and counted, and so is a
+covariance export that comes due while a statistics record is being written.
+When both come due in one cycle, the covariance record is written and the
+statistics record is skipped and counted. If the first burst address of a
+statistics record is not accepted within ``AW_TIMEOUT`` cycles, the address is
+held until it is accepted, that burst is sent with write strobes off and a
+correct WLAST, and the record is skipped and counted with no further burst.
+A record is done when the response to its last burst arrives, and a write
+response other than OKAY is counted in ``CNT_WRITE_ERRORS`` and raises
+``WRITE_ERROR`` as for the covariance export.
+
 Where requests meet
 -------------------
 
@@ -489,6 +568,12 @@ weight-load group and the projector lock     the group waits until the projector
 remap and commit at one boundary             the remap is applied first, so the commit is
                                              discarded and counted
 export due while a record is being written   the new export is skipped and counted
+statistics record and covariance export due  the covariance record is written, the statistics
+in one cycle                                 record is skipped and counted
+statistics record due while a statistics     the new record is skipped and counted
+record is being written
+write of ``STATS_PERIOD`` and a boundary in  the boundary is the first of the new count
+the cycle the write takes effect
 export reads and the next ACM pass           the pass waits up to 1,024 cycles from the close,
                                              then remaining beats go with strobes off and the
                                              record is marked truncated
