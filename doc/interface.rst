@@ -2,8 +2,9 @@ Quahog-RFI interface
 ====================
 
 The block is seen through a sample stream in, a beam stream out, an AXI4-Lite
-register port and an AXI4 master for weight loads and covariance export. This
-document gives everything seen at those ports and in the registers.
+register port and an AXI4 master for weight loads, covariance export and
+statistics records. This document gives everything seen at those ports and in
+the registers.
 
 Ports
 -----
