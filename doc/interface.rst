@@ -357,7 +357,11 @@ its address handshake) comes after that boundary returns the new values, and
 an earlier read the old ones.
 
 ``SLOT_RESULT`` s holds the rank, the iteration count and the kept-column mask
-of the slot's last finished solve (bit k of KEPT for column k). VALID is set by the first solve of the slot after reset.
+of the slot's last finished solve. Bit k of KEPT is set when column k was kept,
+not dropped, in the solve's last iteration. RANK counts the kept columns whose
+lambda is above zero and above alpha times sigma^2, so its columns are a subset
+of KEPT. A zero matrix gives a KEPT of zero. VALID is set by the first solve of
+the slot after reset.
 
 Descriptor ring and export
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -489,8 +493,8 @@ Statistics records
 
 While ``STATS_PERIOD`` is not zero, a statistics record comes due at every
 ``STATS_PERIOD``-th spectrum boundary, counted from the cycle in which the
-write of ``STATS_PERIOD`` takes effect. A boundary in that cycle belongs to
-the new count. Writing 0 stops further records, and a record already on the
+latest write of ``STATS_PERIOD`` takes effect, a write of the value already in
+force included. A boundary in that cycle belongs to the new count. Writing 0 stops further records, and a record already on the
 bus is finished. Every record is written to the same place, ``STATS_BASE``,
 so software copies a record out before the next one is due.
 
@@ -522,8 +526,8 @@ SEQUENCE is the statistics sequence number. It starts at 0 after reset and is
 used up by every record started on the bus, one whose first address timed out
 included. SPECTRUM is the schedule's number of the spectrum that the boundary
 starts, counted from the schedule's last restart as in the specification,
-section Snapshots and windows, and it holds its last value while the schedule
-is stopped.
+section Snapshots and windows, modulo 2^32. It is 0 until the first restart
+after reset and holds its last value while the schedule is stopped.
 
 Lambda k is the Rayleigh-quotient estimate of column k of the slot's last
 finished solve, and sigma^2 its noise eigenvalue (trace - sum of the kept

@@ -16,22 +16,31 @@ interface qh_dma_csr_if;
   logic [7:0] export_period;
   logic [15:0] aw_timeout;
 
+  // statistics records: due at a boundary, beats read StatsReadLatency cycles after the index
+  logic [AxiAddrWidth-1:0] stats_base;
+  logic stats_due;
+  logic stats_busy;
+  stats_beat_t stats_rd_beat;
+  logic [AxiDataWidth-1:0] stats_rd_data;
+
   // events
   logic export_done;
   logic export_skipped;
   logic export_truncated;
   logic write_error;
+  logic stats_done;
+  logic stats_skipped;
 
   modport regs(
       output ring_enable, ring_base, ring_size, ring_tail, export_base, export_enable,
-      output export_period, aw_timeout,
+      output export_period, aw_timeout, stats_base, stats_due, stats_rd_data,
       input ring_head, ring_busy, ring_error, export_done, export_skipped, export_truncated,
-      input write_error
+      input write_error, stats_busy, stats_rd_beat, stats_done, stats_skipped
   );
   modport dma(
       input ring_enable, ring_base, ring_size, ring_tail, export_base, export_enable,
-      input export_period, aw_timeout,
+      input export_period, aw_timeout, stats_base, stats_due, stats_rd_data,
       output ring_head, ring_busy, ring_error, export_done, export_skipped, export_truncated,
-      output write_error
+      output write_error, stats_busy, stats_rd_beat, stats_done, stats_skipped
   );
 endinterface

@@ -63,6 +63,7 @@ package qh_pkg;
   localparam int unsigned SnapReadLatency = 2;
   localparam int unsigned AccReadLatency = 2;
   localparam int unsigned TriReadLatency = 2;
+  localparam int unsigned StatsReadLatency = 2;
 
   typedef logic [ChannelWidth-1:0] channel_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -227,6 +228,29 @@ package qh_pkg;
     logic [VecCols-1:0][VecExpWidth-1:0] exponent;
     logic [VecCols-1:0] zero;
   } vec_rsp_t;
+
+  // statistics record, beats of 64 bits
+  localparam int unsigned StatsBeats = 159;
+  localparam int unsigned StatsBeatWidth = $clog2(StatsBeats);
+  localparam int unsigned StatsCounterBeat = 1;
+  localparam int unsigned StatsClipBeat = 14;
+  localparam int unsigned StatsSlotBeat = 30;
+  localparam int unsigned StatsSlotBeats = 4;
+  localparam int unsigned StatsFormat = 1;
+  localparam int unsigned StatsValues = MaxRank + 1;
+
+  typedef logic [StatsBeatWidth-1:0] stats_beat_t;
+
+  // ieee 754 binary32
+  localparam int unsigned Binary32ExpWidth = 8;
+  localparam int unsigned Binary32FracWidth = 23;
+  localparam int unsigned Binary32Bias = 127;
+
+  typedef struct packed {
+    logic sign;
+    logic [Binary32ExpWidth-1:0] exp;
+    logic [Binary32FracWidth-1:0] frac;
+  } binary32_t;
 
   // bits needed beside the sign: the smallest n with -2^n <= x < 2^n for both parts
   localparam int unsigned VecMagWidth = 6;

@@ -10,6 +10,8 @@ rtl/qh_hostrd_if.sv
 rtl/qh_regs_counter.sv
 rtl/qh_regs_axil.sv
 rtl/qh_regs_events.sv
+rtl/qh_regs_results.sv
+rtl/qh_regs_record.sv
 rtl/qh_regs.sv
 rtl/qh_regs_checker.sv
 rtl/qh_regs_bind.sv

@@ -79,7 +79,7 @@ module qh_regs
           WordTableWrite, WordTableCommit, WordTableStatus, WordTableReadSelect: return 1'b1;
           WordRingBaseLo, WordRingBaseHi, WordRingSize, WordRingTail, WordRingControl: return 1'b1;
           WordExportBaseLo, WordExportBaseHi, WordExportEnable, WordExportPeriod: return 1'b1;
-          WordAwTimeout: return 1'b1;
+          WordAwTimeout, WordStatsBaseLo, WordStatsBaseHi, WordStatsPeriod: return 1'b1;
           default: return 1'b0;
         endcase
       end
@@ -351,6 +351,34 @@ module qh_regs
   assign dma_csr.export_period = export_period;
   assign dma_csr.aw_timeout    = aw_timeout;
 
+  // statistics records, their copies and the read index
+  logic  [           31:12] stats_base_lo;
+  logic  [             7:0] stats_base_hi;
+  logic  [            15:0] stats_period;
+  logic                     stats_capture;
+  logic  [             3:0] stats_pair;
+  slot_t                    stats_slot;
+  logic  [             1:0] stats_part;
+  logic  [AxiDataWidth-1:0] stats_counter_data;
+  logic  [AxiDataWidth-1:0] stats_result_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats_base_lo <= '0;
+      stats_base_hi <= '0;
+      stats_period  <= '0;
+    end else if (wen) begin
+      unique case (ap_word)
+        WordStatsBaseLo: stats_base_lo <= ap_data[31:12];
+        WordStatsBaseHi: stats_base_hi <= ap_data[7:0];
+        WordStatsPeriod: stats_period <= ap_data[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign dma_csr.stats_base = {stats_base_hi, stats_base_lo, 12'h000};
+
   // events, counters, interrupts and solve results
   logic         [CountWidth-1:0] counter_value[NumCounters];
   logic         [   NumIrqs-1:0] irq_status;
@@ -376,26 +404,71 @@ module qh_regs
       .stale           (sched_csr.stale),
       .stale_slot      (sched_csr.stale_slot),
       .solve_done      (solver_csr.solve_done),
-      .solve_slot      (solver_csr.solve_slot),
-      .solve_rank      (solver_csr.solve_rank),
-      .solve_iterations(solver_csr.solve_iterations),
       .sat_count       (solver_csr.sat_count),
       .export_done     (dma_csr.export_done),
       .export_skipped  (dma_csr.export_skipped),
       .export_truncated(dma_csr.export_truncated),
       .write_error     (dma_csr.write_error),
       .ring_error      (dma_csr.ring_error),
+      .stats_done      (dma_csr.stats_done),
+      .stats_skipped   (dma_csr.stats_skipped),
       .wen             (wen),
       .ap_word         (ap_word),
       .ap_data         (ap_data),
+      .stats_capture   (stats_capture),
+      .stats_pair      (stats_pair),
+      .stats_data      (stats_counter_data),
       .counter_value   (counter_value),
       .irq_status      (irq_status),
       .irq_enable      (irq_enable),
       .stale_slots     (stale_slots),
-      .slot_result     (slot_result),
       .ring_error_q    (ring_error_q),
       .irq             (irq)
   );
+
+  qh_regs_results u_results (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .solve_done      (solver_csr.solve_done),
+      .solve_slot      (solver_csr.solve_slot),
+      .solve_rank      (solver_csr.solve_rank),
+      .solve_iterations(solver_csr.solve_iterations),
+      .solve_kept      (solver_csr.solve_kept),
+      .solve_lambda    (solver_csr.solve_lambda),
+      .solve_sigma     (solver_csr.solve_sigma),
+      .slot_result     (slot_result),
+      .stats_capture   (stats_capture),
+      .stats_slot      (stats_slot),
+      .stats_part      (stats_part),
+      .stats_data      (stats_result_data)
+  );
+
+  // statistics record: period, capture and the beat read
+  qh_regs_record u_record (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .period        (stats_period),
+      .period_written(wen && ap_word == WordStatsPeriod),
+      .boundary      (ingest_csr.boundary),
+      .busy          (dma_csr.stats_busy),
+      .due           (dma_csr.stats_due),
+      .capture       (stats_capture),
+      .rd_beat       (dma_csr.stats_rd_beat),
+      .rd_data       (dma_csr.stats_rd_data),
+      .pair          (stats_pair),
+      .slot          (stats_slot),
+      .part          (stats_part),
+      .counter_data  (stats_counter_data),
+      .clip_data     (ingest_csr.stats_clip_data),
+      .result_data   (stats_result_data),
+      .status_word   (sched_csr.stats_status),
+      .spectrum      (sched_csr.stats_spectrum)
+  );
+
+  assign ingest_csr.stats_capture   = stats_capture;
+  assign ingest_csr.stats_clip_pair = stats_pair;
+  assign sched_csr.stats_capture    = stats_capture;
+  assign sched_csr.stats_slot       = stats_slot;
 
   // ring error stays until the ring is enabled again
   always_ff @(posedge clk) begin
@@ -435,15 +508,7 @@ module qh_regs
         end
       end
       GroupSlotStatus: local_src = SrcSlotStatus;
-      GroupSlotResult: begin
-        local_data = {
-          slot_result[rd_word[4:0]].valid,
-          15'd0,
-          slot_result[rd_word[4:0]].iterations,
-          5'd0,
-          slot_result[rd_word[4:0]].rank
-        };
-      end
+      GroupSlotResult: local_data = slot_result_word(slot_result[rd_word[4:0]]);
       default: begin
         case (rd_word)
           WordId: local_data = IdValue;
@@ -479,6 +544,9 @@ module qh_regs
           WordExportEnable: local_data = export_enable;
           WordExportPeriod: local_data = 32'(export_period);
           WordAwTimeout: local_data = 32'(aw_timeout);
+          WordStatsBaseLo: local_data = {stats_base_lo, 12'h000};
+          WordStatsBaseHi: local_data = 32'(stats_base_hi);
+          WordStatsPeriod: local_data = 32'(stats_period);
           default: local_hit = 1'b0;
         endcase
       end

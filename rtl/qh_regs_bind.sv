@@ -26,5 +26,10 @@ bind qh_regs qh_regs_checker u_checker (
     .tbl_commit    (ingest_csr.tbl_commit),
     .irq_status    (irq_status),
     .irq_enable    (irq_enable),
-    .irq           (irq)
+    .irq           (irq),
+    .boundary      (ingest_csr.boundary),
+    .stats_period  (stats_period),
+    .stats_due     (dma_csr.stats_due),
+    .stats_capture (stats_capture),
+    .stats_busy    (dma_csr.stats_busy)
 );

@@ -31,7 +31,13 @@ module qh_regs_checker
     input logic               tbl_commit,
     input logic [NumIrqs-1:0] irq_status,
     input logic [NumIrqs-1:0] irq_enable,
-    input logic               irq
+    input logic               irq,
+
+    input logic        boundary,
+    input logic [15:0] stats_period,
+    input logic        stats_due,
+    input logic        stats_capture,
+    input logic        stats_busy
 );
 
   localparam int unsigned OpenWidth = 3;
@@ -137,6 +143,17 @@ module qh_regs_checker
 
   tbl_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_commit |=> !tbl_commit);
+
+  // statistics records come due at boundaries only, and a record on the bus keeps its copy
+  stats_due_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stats_due |-> boundary && stats_period != '0);
+  stats_capture_free :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_capture |-> stats_due && !stats_busy);
+  stats_every_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary && stats_period == 16'd1 && !$past(
+      stats_period != 16'd1
+  ) |-> stats_due);
 
   // irq follows enabled status by one cycle
   irq_follows :

@@ -20,29 +20,32 @@ module qh_regs_events
     input logic             stale,
     input slot_t            stale_slot,
     input logic             solve_done,
-    input slot_t            solve_slot,
-    input rank_t            solve_rank,
-    input logic       [7:0] solve_iterations,
     input logic       [3:0] sat_count,
     input logic             export_done,
     input logic             export_skipped,
     input logic             export_truncated,
     input logic             write_error,
     input logic             ring_error,
+    input logic             stats_done,
+    input logic             stats_skipped,
 
     // register writes
     input logic             wen,
     input reg_word_t        ap_word,
     input logic      [31:0] ap_data,
 
+    // statistics record
+    input  logic                    stats_capture,
+    input  logic [             3:0] stats_pair,
+    output logic [2*CountWidth-1:0] stats_data,
+
     // state for reads
-    output logic         [CountWidth-1:0] counter_value[NumCounters],
-    output logic         [   NumIrqs-1:0] irq_status,
-    output logic         [   NumIrqs-1:0] irq_enable,
-    output logic         [  NumSlots-1:0] stale_slots,
-    output slot_result_t                  slot_result  [   NumSlots],
-    output logic                          ring_error_q,
-    output logic                          irq
+    output logic [CountWidth-1:0] counter_value[NumCounters],
+    output logic [   NumIrqs-1:0] irq_status,
+    output logic [   NumIrqs-1:0] irq_enable,
+    output logic [  NumSlots-1:0] stale_slots,
+    output logic                  ring_error_q,
+    output logic                  irq
 );
 
   // events, registered once on arrival
@@ -60,14 +63,13 @@ module qh_regs_events
   logic             stale_q;
   slot_t            stale_slot_q;
   logic             solve_done_q;
-  slot_t            solve_slot_q;
-  rank_t            solve_rank_q;
-  logic       [7:0] solve_iter_q;
   logic       [3:0] sat_count_q;
   logic             export_done_q;
   logic             export_skipped_q;
   logic             export_truncated_q;
   logic             write_error_q;
+  logic             stats_done_q;
+  logic             stats_skipped_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,6 +90,8 @@ module qh_regs_events
       export_truncated_q <= 1'b0;
       write_error_q      <= 1'b0;
       ring_error_q       <= 1'b0;
+      stats_done_q       <= 1'b0;
+      stats_skipped_q    <= 1'b0;
     end else begin
       frame_err_q        <= frame_err;
       acm_overrun_q      <= acm_overrun;
@@ -106,6 +110,8 @@ module qh_regs_events
       export_truncated_q <= export_truncated;
       write_error_q      <= write_error;
       ring_error_q       <= ring_error;
+      stats_done_q       <= stats_done;
+      stats_skipped_q    <= stats_skipped;
     end
   end
 
@@ -113,9 +119,6 @@ module qh_regs_events
     frame_kind_q <= frame_err_kind;
     outcome_q    <= outcome;
     stale_slot_q <= stale_slot;
-    solve_slot_q <= solve_slot;
-    solve_rank_q <= solve_rank;
-    solve_iter_q <= solve_iterations;
   end
 
   // event counters
@@ -148,6 +151,8 @@ module qh_regs_events
     counter_inc[CntWeightGroups] = SatCountWidth'(group_done_q);
     counter_inc[CntSolvesDone] = SatCountWidth'(solve_done_q);
     counter_inc[CntStaleEvents] = SatCountWidth'(stale_q);
+    counter_inc[CntStatsDone] = SatCountWidth'(stats_done_q);
+    counter_inc[CntStatsSkipped] = SatCountWidth'(stats_skipped_q);
   end
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter
@@ -198,16 +203,21 @@ module qh_regs_events
     end
   end
 
-  // last solve result per slot
+  // copy for the statistics record, with a zero word after the last counter
+  localparam int unsigned SnapshotWords = 2 * ((NumCounters + 1) / 2);
+
+  logic [  NumCounters-1:0][CountWidth-1:0] counter_snapshot;
+  logic [SnapshotWords-1:0][CountWidth-1:0] snapshot_words;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        slot_result[s] <= '0;
+    if (stats_capture) begin
+      for (int i = 0; i < NumCounters; i++) begin
+        counter_snapshot[i] <= counter_value[i];
       end
-    end else if (solve_done_q) begin
-      slot_result[solve_slot_q] <= '{valid: 1'b1, iterations: solve_iter_q, rank: solve_rank_q};
     end
   end
+
+  assign snapshot_words = (SnapshotWords * CountWidth)'(counter_snapshot);
+  assign stats_data = {snapshot_words[{stats_pair, 1'b1}], snapshot_words[{stats_pair, 1'b0}]};
 
 endmodule

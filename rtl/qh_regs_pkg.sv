@@ -52,6 +52,11 @@ package qh_regs_pkg;
   localparam reg_word_t WordExportPeriod = 10'h10b;
   localparam reg_word_t WordAwTimeout = 10'h10c;
 
+  // statistics records
+  localparam reg_word_t WordStatsBaseLo = 10'h110;
+  localparam reg_word_t WordStatsBaseHi = 10'h111;
+  localparam reg_word_t WordStatsPeriod = 10'h112;
+
   // identification values
   localparam logic [31:0] IdValue = 32'h5148_5246;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -100,16 +105,32 @@ package qh_regs_pkg;
     CntRingErrors = 5'd19,
     CntWeightGroups = 5'd20,
     CntSolvesDone = 5'd21,
-    CntStaleEvents = 5'd22
+    CntStaleEvents = 5'd22,
+    CntStatsDone = 5'd23,
+    CntStatsSkipped = 5'd24
   } counter_e;
-  localparam int unsigned NumCounters = 23;
+  localparam int unsigned NumCounters = 25;
 
   // last solve of a slot
   typedef struct packed {
     logic valid;
+    logic [qh_pkg::MaxRank-1:0] kept;
     logic [7:0] iterations;
     qh_pkg::rank_t rank;
   } slot_result_t;
+
+  // SLOT_RESULT as read
+  function automatic logic [31:0] slot_result_word(slot_result_t result);
+    return {result.valid, 11'd0, result.kept, result.iterations, 5'd0, result.rank};
+  endfunction
+
+  // a stored eigenvalue keeps only the binary32 bits that a float mantissa can fill
+  localparam int unsigned StoredFracWidth = 17;
+  localparam int unsigned StoredValueWidth = 1 + qh_pkg::Binary32ExpWidth + StoredFracWidth;
+  typedef logic [StoredValueWidth-1:0] stored_value_t;
+
+  // statistics period in spectra
+  localparam int unsigned StatsPeriodWidth = 16;
 
   // saturation events can arrive several at a time
   localparam int unsigned SatCountWidth = 4;

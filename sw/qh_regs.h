@@ -60,8 +60,10 @@
 #define QH_CNT_WEIGHT_GROUPS         0x00250u
 #define QH_CNT_SOLVES_DONE           0x00254u
 #define QH_CNT_STALE_EVENTS          0x00258u
+#define QH_CNT_STATS_DONE            0x0025Cu
+#define QH_CNT_STATS_SKIPPED         0x00260u
 #define QH_CNT_FIRST                 QH_CNT_FRAME_EARLY_SOS
-#define QH_CNT_LAST                  QH_CNT_STALE_EVENTS
+#define QH_CNT_LAST                  QH_CNT_STATS_SKIPPED
 
 /* per-slot status and last solve result, slot 0 to 31 */
 #define QH_SLOT_STATUS_BASE          0x00300u
@@ -71,7 +73,7 @@
 #define QH_SLOT_RESULT_STRIDE        4u
 #define QH_SLOT_RESULT(slot)         (QH_SLOT_RESULT_BASE + QH_SLOT_RESULT_STRIDE * (slot))
 
-/* descriptor ring and covariance export */
+/* descriptor ring, covariance export and statistics records */
 #define QH_RING_BASE_LO              0x00400u
 #define QH_RING_BASE_HI              0x00404u
 #define QH_RING_SIZE                 0x00408u
@@ -84,6 +86,9 @@
 #define QH_EXPORT_ENABLE             0x00428u
 #define QH_EXPORT_PERIOD             0x0042Cu
 #define QH_AW_TIMEOUT                0x00430u
+#define QH_STATS_BASE_LO             0x00440u
+#define QH_STATS_BASE_HI             0x00444u
+#define QH_STATS_PERIOD              0x00448u
 
 /* memory read windows */
 #define QH_QUIESCENT_BASE            0x40000u
@@ -224,6 +229,8 @@
 #define QH_SLOT_RESULT_RANK_MASK     0x00000007u
 #define QH_SLOT_RESULT_ITERATIONS_SHIFT 8
 #define QH_SLOT_RESULT_ITERATIONS_MASK 0x0000FF00u
+#define QH_SLOT_RESULT_KEPT_SHIFT    16
+#define QH_SLOT_RESULT_KEPT_MASK     0x000F0000u
 #define QH_SLOT_RESULT_VALID_SHIFT   31
 #define QH_SLOT_RESULT_VALID_MASK    0x80000000u
 
@@ -264,5 +271,35 @@
 #define QH_EXPORT_PERIOD_VALUE_MASK  0x000000FFu
 #define QH_AW_TIMEOUT_VALUE_SHIFT    0
 #define QH_AW_TIMEOUT_VALUE_MASK     0x0000FFFFu
+
+/* STATS_BASE_LO, STATS_BASE_HI: STATS_BASE bits 39:0, 4 KB aligned */
+#define QH_STATS_BASE_LO_ADDR_SHIFT  12
+#define QH_STATS_BASE_LO_ADDR_MASK   0xFFFFF000u
+#define QH_STATS_BASE_HI_ADDR_SHIFT  0
+#define QH_STATS_BASE_HI_ADDR_MASK   0x000000FFu
+
+/* STATS_PERIOD */
+#define QH_STATS_PERIOD_VALUE_SHIFT  0
+#define QH_STATS_PERIOD_VALUE_MASK   0x0000FFFFu
+
+/* statistics record at STATS_BASE, in 64-bit beats */
+#define QH_STATS_RECORD_BEATS        159u
+#define QH_STATS_RECORD_BYTES        1272u
+#define QH_STATS_FORMAT              1u
+#define QH_STATS_BEAT_HEADER         0u
+#define QH_STATS_BEAT_COUNTERS       1u
+#define QH_STATS_BEAT_CLIPS          14u
+#define QH_STATS_BEAT_SLOT(slot)     (30u + 4u * (slot))
+#define QH_STATS_BEAT_STATUS         158u
+#define QH_STATS_HEADER_SEQUENCE_SHIFT 0
+#define QH_STATS_HEADER_SEQUENCE_MASK 0x000000000000FFFFull
+#define QH_STATS_HEADER_FORMAT_SHIFT 16
+#define QH_STATS_HEADER_FORMAT_MASK  0x0000000000FF0000ull
+#define QH_STATS_HEADER_SPECTRUM_SHIFT 32
+#define QH_STATS_HEADER_SPECTRUM_MASK 0xFFFFFFFF00000000ull
+#define QH_STATS_STATUS_COMPLETE_SHIFT 0
+#define QH_STATS_STATUS_COMPLETE_MASK 0x0000000000000001ull
+#define QH_STATS_STATUS_SEQUENCE_SHIFT 48
+#define QH_STATS_STATUS_SEQUENCE_MASK 0xFFFF000000000000ull
 
 #endif
