@@ -88,7 +88,9 @@ against an over-constrained environment.
 
 Times are wall-clock times from one run of ``make formal`` on an 8-core
 machine under heavy load. The ``axi`` task took 135 s in a run under lighter
-load.
+load. The three ``qh_dma_export`` rows come from a later run of those tasks
+alone, after statistics records joined the write channel, also under heavy
+load. At 788 s the ``axi`` task is close to the 900 s time-out.
 
 .. list-table::
    :header-rows: 1
@@ -135,19 +137,19 @@ load.
      - full size
      - abc pdr
      - proved, unbounded
-     - 456 s
+     - 788 s
    * - ``qh_dma_export.sby``
      - ``progress``
      - full size, ready bus
      - abc bmc3
      - passed, bounded at depth 80
-     - 29 s
+     - 195 s
    * - ``qh_dma_export.sby``
      - ``cover``
      - full size
      - smtbmc yices
-     - reached at step 21 of 40
-     - 9 s
+     - reached at step 21 of 40, both covers
+     - 10 s
 
 The whole flow took 10 min 14 s.
 
@@ -195,10 +197,11 @@ pending, as the projector guarantees. The properties are:
 ``qh_dma_export``
 ~~~~~~~~~~~~~~~~~
 
-The task ``axi`` leaves the AXI slave, the close events, the export settings
-and the accumulator read grant free. Write responses come only for finished
-bursts and accumulator reads answer ``AccReadLatency`` cycles after a grant. It
-proves that ``awvalid``, ``awaddr`` and ``awlen`` hold until ``awready``, that
+The task ``axi`` leaves the AXI slave, the close events, the export settings,
+the statistics due strobe and beat data, and the accumulator read grant free,
+so covariance and statistics records share the write channel as they do in
+the design. Write responses come only for finished bursts and accumulator
+reads answer ``AccReadLatency`` cycles after a grant. It proves that ``awvalid``, ``awaddr`` and ``awlen`` hold until ``awready``, that
 ``wvalid``, ``wdata``, ``wstrb`` and ``wlast`` hold until ``wready``, that
 ``awlen`` stays below 16, that no write beat comes before its address, that at
 most two addresses are ahead of the data, and that ``wlast`` is asserted on the
@@ -206,9 +209,13 @@ beat that ``awlen`` calls for.
 
 The task ``progress`` makes the bus always ready (``awready``, ``wready``, the
 accumulator grant, and a write response in the cycle after it is owed) and the
-export period 1. While an export runs, an address or a write beat must be
-accepted at least once in every 8 cycles, and a record must hold at most 530
-beats in 34 bursts. Held over a whole record, these would bound an export to
+export period 1. The harness tracks which record runs, starting a covariance
+record on a due close and otherwise a statistics record on its due strobe, and
+its state must agree with ``stats_busy`` and with the done events of both
+kinds. While a record runs, an address or a write beat must be accepted at
+least once in every 8 cycles, and a covariance record must hold at most 530
+beats in 34 bursts and a statistics record at most 159 beats in 10 bursts.
+Held over a whole record, these would bound an export to
 8 x (530 + 34 + 1) = 4,520 cycles from its close. The task is a bounded proof
 to a depth of 80 cycles from reset, which covers a close and the first bursts
 of a record but not a whole record, so that bound is not proved.
@@ -272,6 +279,11 @@ different regions of the same clock edge.
      - ``a_done_when_busy``, ``a_gap``, ``a_beats``, ``a_bursts``
      - None. Export progress is checked in simulation only by the test
        watchdogs.
+   * - ``qh_dma_export``
+     - ``a_stats_done_when_busy``, ``a_stats_busy``
+     - ``qh_dma_checker``: ``stats_start_idle``, ``stats_runs`` and
+       ``stats_done_ends`` check the start and end of a statistics record.
+       The harness's own record tracking has no counterpart.
 
 Not covered
 -----------

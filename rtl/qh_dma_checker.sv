@@ -20,7 +20,21 @@ module qh_dma_checker
     input logic                    m_axi_rlast,
     input logic                    wload_st_wr,
     input logic                    wload_group_req,
-    input logic                    wload_busy
+    input logic                    wload_busy,
+
+    input logic        [AxiAddrWidth-1:12] stats_page,
+    input logic                            stats_due,
+    input logic                            stats_start,
+    input logic                            stats_busy,
+    input logic                            stats_skipped,
+    input logic                            stats_done,
+    input logic                            export_hold,
+    input logic                            export_done,
+    input logic                            export_busy,
+    input stats_beat_t                     stats_rd_beat,
+    input logic        [              2:0] stats_fill,
+    input logic                            stats_pop,
+    input logic                            stats_head_valid
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -106,6 +120,32 @@ module qh_dma_checker
 
   single_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !read_open);
+
+  // statistics records share the write side one record at a time
+  stats_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && stats_busy |-> m_axi_awaddr[AxiAddrWidth-1:12] == stats_page);
+  stats_due_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_due |-> stats_start || stats_skipped);
+  stats_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_start |-> !export_busy && !stats_busy);
+  stats_skip_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stats_due && (export_busy || stats_busy) |-> stats_skipped);
+  stats_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_start |=> stats_busy);
+  stats_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_busy |-> !export_hold && !export_done);
+  stats_done_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_done |-> stats_busy ##1 !stats_busy);
+
+  // record beats read ahead, within the buffer
+  stats_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_rd_beat <= stats_beat_t'(StatsBeats));
+  stats_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_fill <= 3'(StatsReadLatency + 1));
+  stats_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_pop |-> stats_head_valid);
 
   // staging belongs to the store while a group is written
   staging_free :

@@ -17,6 +17,17 @@ module qh_dma_export
     output logic                    export_truncated,
     output logic                    write_error,
 
+    // statistics records, 4 KB aligned
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        [AxiAddrWidth-1:0] stats_base,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                           stats_due,
+    output logic                           stats_busy,
+    output logic                           stats_done,
+    output logic                           stats_skipped,
+    output stats_beat_t                    stats_rd_beat,
+    input  logic        [AxiDataWidth-1:0] stats_rd_data,
+
     // write address
     output logic                    awvalid,
     input  logic                    awready,
@@ -45,7 +56,10 @@ module qh_dma_export
   localparam int unsigned BurstCount = (RecordBeats + BurstBeats - 1) / BurstBeats;
   localparam int unsigned BurstWidth = $clog2(BurstCount);
   localparam int unsigned LastBurstBeats = RecordBeats - (BurstCount - 1) * BurstBeats;
+  localparam int unsigned StatsBurstCount = (StatsBeats + BurstBeats - 1) / BurstBeats;
+  localparam int unsigned StatsLastBurstBeats = StatsBeats - (StatsBurstCount - 1) * BurstBeats;
   localparam int unsigned RecordStrideWidth = 13;
+  localparam int unsigned StatsPageWidth = 12;
   localparam int unsigned OutstandingWidth = 6;
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -62,11 +76,13 @@ module qh_dma_export
   } state_e;
 
   state_e state;
+  logic stats_record;
   // the export has no use for the magnitude OR
   // verilator lint_off UNUSEDSIGNAL
   close_info_t info;
   // verilator lint_on UNUSEDSIGNAL
   logic [15:0] sequence_number;
+  logic [15:0] stats_sequence;
   logic [BurstWidth-1:0] burst;
   logic [RecordBeatWidth-1:0] record_beat;
   logic [4:0] burst_beat;
@@ -103,27 +119,55 @@ module qh_dma_export
   assign entry_row   = tri_row_idx_t'(entry_index >> $clog2(TriRowEntries));
   assign entry_lane  = entry_index[$clog2(TriRowEntries)-1:0];
 
+  // statistics beats, read ahead of the bus
+  logic stats_head_valid;
+  logic [AxiDataWidth-1:0] stats_head;
+  logic stats_start;
+  logic w_take;
+
+  qh_dma_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (stats_start),
+      .active    (stats_busy),
+      .rd_beat   (stats_rd_beat),
+      .rd_data   (stats_rd_data),
+      .head_valid(stats_head_valid),
+      .head_data (stats_head),
+      .pop       (stats_record && w_take)
+  );
+
   logic is_header;
   logic is_status;
+  logic is_last_burst;
   logic beat_ready;
   logic need_read;
   assign is_header = record_beat == '0;
-  assign is_status = record_beat == RecordBeatWidth'(RecordBeats - 1);
-  assign need_read = !is_header && !is_status && !truncated && !timed_out &&
+  assign is_status = record_beat == (stats_record ? RecordBeatWidth'(StatsBeats - 1) :
+      RecordBeatWidth'(RecordBeats - 1));
+  assign is_last_burst = burst == (stats_record ? BurstWidth'(StatsBurstCount - 1) :
+      BurstWidth'(BurstCount - 1));
+  assign need_read = !stats_record && !is_header && !is_status && !truncated && !timed_out &&
       !(buffer_valid && buffer_row == entry_row);
-  assign beat_ready = state == StData && !need_read;
+  assign beat_ready = state == StData && (stats_record ? stats_head_valid : !need_read);
 
-  logic w_take;
   assign w_take = beat_ready && (!wvalid || wready);
 
   logic burst_end;
-  assign burst_end = (burst == BurstWidth'(BurstCount - 1)) ?
-      burst_beat == 5'(LastBurstBeats - 1) : burst_beat == 5'(BurstBeats - 1);
+  always_comb begin
+    if (!is_last_burst) begin
+      burst_end = burst_beat == 5'(BurstBeats - 1);
+    end else if (stats_record) begin
+      burst_end = burst_beat == 5'(StatsLastBurstBeats - 1);
+    end else begin
+      burst_end = burst_beat == 5'(LastBurstBeats - 1);
+    end
+  end
 
   // acc read request, held until granted
-  assign acc.req = state == StData && need_read && !read_pending;
+  assign acc.req  = state == StData && need_read && !read_pending;
   assign acc.slot = info.slot;
-  assign acc.row = entry_row;
+  assign acc.row  = entry_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,8 +198,8 @@ module qh_dma_export
     else if (hold_cycles != HoldWidth'(HoldLimit)) hold_cycles <= hold_cycles + 1'b1;
   end
 
-  assign close.export_hold = (state == StAddr || state == StData) && !rows_read && !truncated &&
-      !timed_out && hold_cycles != HoldWidth'(HoldLimit);
+  assign close.export_hold = (state == StAddr || state == StData) && !stats_record &&
+      !rows_read && !truncated && !timed_out && hold_cycles != HoldWidth'(HoldLimit);
   assign close.export_slot = info.slot;
 
   // record sequencing
@@ -169,8 +213,10 @@ module qh_dma_export
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
+      stats_record <= 1'b0;
       info <= '0;
       sequence_number <= '0;
+      stats_sequence <= '0;
       burst <= '0;
       record_beat <= '0;
       burst_beat <= '0;
@@ -189,8 +235,8 @@ module qh_dma_export
 
       unique case (state)
         StIdle: begin
-          if (close_due) begin
-            info <= close.info;
+          if (close_due || stats_due) begin
+            stats_record <= !close_due;
             burst <= '0;
             record_beat <= '0;
             burst_beat <= '0;
@@ -199,17 +245,25 @@ module qh_dma_export
             truncated <= 1'b0;
             state <= StAddr;
           end
+          if (close_due) begin
+            info <= close.info;
+          end
         end
 
         StAddr: begin
           // the final burst carries the status beat, so it waits for every earlier response
-          if (!awvalid && (burst != BurstWidth'(BurstCount - 1) || all_responses)) begin
+          if (!awvalid && (!is_last_burst || all_responses)) begin
             awvalid <= 1'b1;
-            awaddr <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
-                AxiAddrWidth'({info.slot, {RecordStrideWidth{1'b0}}}) +
-                AxiAddrWidth'({burst, 7'b0});
-            awlen <= (burst == BurstWidth'(BurstCount - 1)) ? 8'(LastBurstBeats - 1) :
-                8'(BurstBeats - 1);
+            if (stats_record) begin
+              awaddr <= {stats_base[AxiAddrWidth-1:StatsPageWidth], {StatsPageWidth{1'b0}}} +
+                  AxiAddrWidth'({burst, 7'b0});
+              awlen <= is_last_burst ? 8'(StatsLastBurstBeats - 1) : 8'(BurstBeats - 1);
+            end else begin
+              awaddr <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
+                  AxiAddrWidth'({info.slot, {RecordStrideWidth{1'b0}}}) +
+                  AxiAddrWidth'({burst, 7'b0});
+              awlen <= is_last_burst ? 8'(LastBurstBeats - 1) : 8'(BurstBeats - 1);
+            end
           end else if (aw_take) begin
             awvalid <= 1'b0;
             state   <= StData;
@@ -225,7 +279,10 @@ module qh_dma_export
             wvalid <= 1'b1;
             wlast  <= burst_end;
             wstrb  <= '1;
-            if (is_header) begin
+            if (stats_record) begin
+              wdata <= is_status ? {stats_sequence, 47'd0, 1'b1} :
+                  {stats_head[63:16], is_header ? stats_sequence : stats_head[15:0]};
+            end else if (is_header) begin
               wdata <= {
                 sequence_number,
                 1'b0,
@@ -249,7 +306,7 @@ module qh_dma_export
             if (burst_end) begin
               burst_beat <= '0;
               burst <= burst + 1'b1;
-              if (timed_out || burst == BurstWidth'(BurstCount - 1)) state <= StWaitResponses;
+              if (timed_out || is_last_burst) state <= StWaitResponses;
               else state <= StAddr;
             end
           end
@@ -260,7 +317,8 @@ module qh_dma_export
         end
 
         StFinish: begin
-          sequence_number <= sequence_number + 16'd1;
+          if (stats_record) stats_sequence <= stats_sequence + 16'd1;
+          else sequence_number <= sequence_number + 16'd1;
           state <= StIdle;
         end
 
@@ -283,8 +341,10 @@ module qh_dma_export
   logic busy_skip;
   logic timeout_skip;
   logic deferred_skip;
-  assign busy_skip = close_due && state != StIdle;
-  assign timeout_skip = state == StFinish && timed_out;
+  logic idle;
+  assign idle = state == StIdle;
+  assign busy_skip = close_due && !idle;
+  assign timeout_skip = state == StFinish && timed_out && !stats_record;
 
   always_ff @(posedge clk) begin
     if (!rst_n) deferred_skip <= 1'b0;
@@ -296,7 +356,24 @@ module qh_dma_export
     if (!rst_n) export_skipped <= 1'b0;
     else export_skipped <= busy_skip || timeout_skip || deferred_skip;
   end
-  assign export_done = state == StFinish && !timed_out;
-  assign export_truncated = state == StFinish && !timed_out && truncated;
+  assign export_done = state == StFinish && !timed_out && !stats_record;
+  assign export_truncated = state == StFinish && !timed_out && !stats_record && truncated;
+
+  // statistics skips, where a covariance record due in the same cycle wins
+  logic stats_busy_skip;
+  logic stats_timeout_skip;
+  logic stats_deferred_skip;
+  assign stats_start = stats_due && idle && !close_due;
+  assign stats_busy_skip = stats_due && !stats_start;
+  assign stats_timeout_skip = state == StFinish && timed_out && stats_record;
+  assign stats_busy = !idle && stats_record;
+  assign stats_done = state == StFinish && !timed_out && stats_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stats_deferred_skip <= 1'b0;
+    else stats_deferred_skip <= stats_busy_skip && (stats_timeout_skip || stats_deferred_skip);
+  end
+
+  assign stats_skipped = stats_busy_skip || stats_timeout_skip || stats_deferred_skip;
 
 endmodule

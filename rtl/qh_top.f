@@ -75,10 +75,13 @@ rtl/qh_mgs.sv
 rtl/qh_proj_quant.sv
 rtl/qh_proj.sv
 rtl/qh_dma_load.sv
+rtl/qh_dma_stats.sv
 rtl/qh_dma_export.sv
 rtl/qh_dma.sv
 rtl/qh_regs_counter.sv
 rtl/qh_regs_axil.sv
 rtl/qh_regs_events.sv
+rtl/qh_regs_results.sv
+rtl/qh_regs_record.sv
 rtl/qh_regs.sv
 rtl/qh_top.sv

@@ -16,14 +16,15 @@ progress: abc bmc3
 cover: smtbmc yices
 
 [script]
-axi: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
-progress: read_slang -G ReadyBus=1 -G CheckAxi=0 --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
-cover: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_export.sv qh_dma_export_formal.sv
+axi: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_stats.sv qh_dma_export.sv qh_dma_export_formal.sv
+progress: read_slang -G ReadyBus=1 -G CheckAxi=0 --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_stats.sv qh_dma_export.sv qh_dma_export_formal.sv
+cover: read_slang --top qh_dma_export_formal qh_pkg.sv qh_close_if.sv qh_acc_rd_if.sv qh_dma_stats.sv qh_dma_export.sv qh_dma_export_formal.sv
 prep -top qh_dma_export_formal
 
 [files]
 ../../rtl/qh_pkg.sv
 ../../rtl/qh_close_if.sv
 ../../rtl/qh_acc_rd_if.sv
+../../rtl/qh_dma_stats.sv
 ../../rtl/qh_dma_export.sv
 qh_dma_export_formal.sv

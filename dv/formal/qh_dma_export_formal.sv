@@ -23,11 +23,16 @@ module qh_dma_export_formal
 
     input logic     acc_gnt,
     input acc_row_t acc_rdata,
-    input logic     acc_stale
+    input logic     acc_stale,
+
+    input logic [AxiAddrWidth-1:0] stats_base,
+    input logic                    stats_due,
+    input logic [AxiDataWidth-1:0] stats_rd_data
 );
 
   localparam int unsigned RecordBeats = TriEntries + 2;
   localparam int unsigned BurstCount = (RecordBeats + AxiMaxBurst - 1) / AxiMaxBurst;
+  localparam int unsigned StatsBurstCount = (StatsBeats + AxiMaxBurst - 1) / AxiMaxBurst;
 
   logic export_done;
   logic export_skipped;
@@ -41,6 +46,10 @@ module qh_dma_export_formal
   logic [AxiDataWidth/8-1:0] wstrb;
   logic wlast;
   logic bready;
+  logic stats_busy;
+  logic stats_done;
+  logic stats_skipped;
+  stats_beat_t stats_rd_beat;
 
   qh_close_if close ();
   qh_acc_rd_if acc ();
@@ -63,6 +72,13 @@ module qh_dma_export_formal
       .export_skipped  (export_skipped),
       .export_truncated(export_truncated),
       .write_error     (write_error),
+      .stats_base      (stats_base),
+      .stats_due       (stats_due),
+      .stats_busy      (stats_busy),
+      .stats_done      (stats_done),
+      .stats_skipped   (stats_skipped),
+      .stats_rd_beat   (stats_rd_beat),
+      .stats_rd_data   (stats_rd_data),
       .awvalid         (awvalid),
       .awready         (awready),
       .awaddr          (awaddr),
@@ -144,14 +160,14 @@ module qh_dma_export_formal
   logic past_wlast;
 
   always_ff @(posedge clk) begin
-    past_valid <= started && rst_n;
+    past_valid   <= started && rst_n;
     past_aw_wait <= awvalid && !awready;
-    past_w_wait <= wvalid && !wready;
-    past_awaddr <= awaddr;
-    past_awlen <= awlen;
-    past_wdata <= wdata;
-    past_wstrb <= wstrb;
-    past_wlast <= wlast;
+    past_w_wait  <= wvalid && !wready;
+    past_awaddr  <= awaddr;
+    past_awlen   <= awlen;
+    past_wdata   <= wdata;
+    past_wstrb   <= wstrb;
+    past_wlast   <= wlast;
   end
 
   // address and data held until taken
@@ -160,7 +176,8 @@ module qh_dma_export_formal
       a_aw_hold : assert (awvalid && awaddr == past_awaddr && awlen == past_awlen);
     end
     if (CheckAxi && past_valid && rst_n && past_w_wait) begin
-      a_w_hold : assert (wvalid && wdata == past_wdata && wstrb == past_wstrb && wlast == past_wlast);
+      a_w_hold :
+      assert (wvalid && wdata == past_wdata && wstrb == past_wstrb && wlast == past_wlast);
     end
   end
 
@@ -197,13 +214,15 @@ module qh_dma_export_formal
         a_awlen : assert (awlen < 8'(AxiMaxBurst));
       end
       c_burst : cover (w_done && aw_pending == 2'd1);
+      c_stats_burst : cover (w_done && stats_busy);
     end
   end
 
-  // progress: no stall while an export runs, and a bounded record
+  // progress: no stall while a record runs, and a bounded record of either kind
   if (ReadyBus) begin : g_progress
     logic close_due;
     logic busy;
+    logic stats_record;
     logic [$clog2(GapLimit+1)-1:0] gap;
     logic [9:0] beats;
     logic [5:0] bursts;
@@ -212,16 +231,18 @@ module qh_dma_export_formal
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         busy <= 1'b0;
+        stats_record <= 1'b0;
         gap <= '0;
         beats <= '0;
         bursts <= '0;
       end else if (!busy) begin
-        busy <= close_due;
+        busy <= close_due || stats_due;
+        stats_record <= !close_due;
         gap <= '0;
         beats <= '0;
         bursts <= '0;
       end else begin
-        if (export_done) busy <= 1'b0;
+        if (export_done || stats_done) busy <= 1'b0;
         gap <= aw_take || w_take ? '0 : gap + 1'b1;
         beats <= beats + 10'(w_take);
         bursts <= bursts + 6'(aw_take);
@@ -230,10 +251,12 @@ module qh_dma_export_formal
 
     always_comb begin
       if (started && rst_n) begin
-        a_done_when_busy : assert (!export_done || busy);
+        a_done_when_busy : assert (!export_done || (busy && !stats_record));
+        a_stats_done_when_busy : assert (!stats_done || (busy && stats_record));
+        a_stats_busy : assert (stats_busy == (busy && stats_record));
         a_gap : assert (gap < GapLimit);
-        a_beats : assert (beats <= 10'(RecordBeats));
-        a_bursts : assert (bursts <= 6'(BurstCount));
+        a_beats : assert (beats <= (stats_record ? 10'(StatsBeats) : 10'(RecordBeats)));
+        a_bursts : assert (bursts <= (stats_record ? 6'(StatsBurstCount) : 6'(BurstCount)));
       end
     end
   end

@@ -1,0 +1,133 @@
+Host memory master (qh_dma)
+===========================
+
+``qh_dma`` is the block's AXI4 master. Its read side, ``qh_dma_load``, fetches
+weight-load descriptors and channel data with ID 0. Its write side,
+``qh_dma_export``, writes covariance export records and statistics records
+with ID 1, one record at a time, and ``qh_dma_stats`` reads the statistics
+beats ahead of the bus. The record layouts and the rules seen by the host are
+given in the Quahog-RFI interface document, section Host memory.
+
+Ports
+-----
+
+=============== =========================== ==========================================
+port            modport                     use
+=============== =========================== ==========================================
+``clk``         input                       600 MHz clock
+``rst_n``       input                       synchronous reset, active low
+``m_axi_*``     flat                        AXI4 master, 40-bit address, 64-bit data
+``wload``       ``qh_wload_if.dma``         staged channels for the weight store
+``close``       ``qh_close_if.exporter``    window closes, ``export_hold`` to the ACM
+``acc``         ``qh_acc_rd_if.requester``  accumulator rows of a closed window
+``csr``         ``qh_dma_csr_if.dma``       settings, events, statistics beat reads
+=============== =========================== ==========================================
+
+Write side
+----------
+
+The write side is idle, or it carries one record from its start to the
+response of its last burst. Both kinds are written in bursts of 16 beats from
+a fixed base, with the status beat last.
+
+============= ====== ====== ===================================================
+record        beats  bursts first address
+============= ====== ====== ===================================================
+covariance    530    34     ``EXPORT_BASE`` bits 39:13, plus slot * 8192
+statistics    159    10     ``STATS_BASE`` bits 39:12
+============= ====== ====== ===================================================
+
+A record starts in a cycle in which the write side is idle. ``close.valid``
+for a slot whose export is due starts a covariance record, and otherwise
+``csr.stats_due`` starts a statistics record. A close that is due while the
+write side is busy is skipped, and so is a statistics record that is due while
+it is busy or in the cycle a covariance record starts. Each burst address is
+followed by its beats before the next address is raised, and the address of
+the last burst waits until every earlier burst has its response, so the status
+beat lands last.
+
+While the first address of a record waits for ``awready``, a counter runs
+against ``AW_TIMEOUT`` (0 disables it). If it expires, the address is still
+held until it is taken, because AXI does not allow an address to be withdrawn.
+That burst is then sent with ``wstrb`` low and a correct ``wlast``, no further
+burst follows, and the record ends as skipped once its response has arrived.
+Each record kind has its own 16-bit sequence number, which advances at the end
+of every record, a skipped one included.
+
+============================= =================================================
+event                         cycle
+============================= =================================================
+``export_done``               covariance record ended, a truncated one included
+``export_truncated``          covariance record ended truncated
+``export_skipped``            covariance record skipped
+``stats_done``                statistics record ended
+``stats_skipped``             statistics record skipped
+``write_error``               a write response other than OKAY
+============================= =================================================
+
+A busy skip and a timeout skip of the same kind can fall in one cycle. The
+second is then reported in the next cycle, so ``qh_regs`` counts both.
+
+Statistics beats
+----------------
+
+The record is assembled from copies that each owner takes of its own state, so
+nothing that changes while the record is written reaches it.
+
+============================ ============ =====================================
+copy                         owner        taken in
+============================ ============ =====================================
+event counters               ``qh_regs``  the capture cycle
+slot results and eigenvalues ``qh_regs``  the capture cycle
+clip counters                ingest       the capture cycle
+slot status and SPECTRUM     ``qh_sched`` the cycle after the capture cycle
+============================ ============ =====================================
+
+``qh_regs`` counts spectrum boundaries (``ingest_csr.boundary``, one cycle after
+the port accepts the sos beat) against ``STATS_PERIOD`` and raises
+``csr.stats_due`` at the boundary that makes a record due. The capture strobe is
+that boundary when no statistics record is on the bus, so a skipped record may
+refresh the copies but a record being written never sees them change. Each
+copy is taken in the cycle in which a register read with its address handshake
+in the boundary cycle samples the same state, which is why the status copy
+trails the others by a cycle.
+
+``qh_dma_stats`` presents a beat index on ``csr.stats_rd_beat`` and receives
+the beat on ``csr.stats_rd_data`` two cycles later (``StatsReadLatency``).
+``qh_regs`` decodes the index in the first cycle and reads the copies in the
+second. The reader keeps three beats in flight or buffered, so the bus can
+take a beat in every cycle. Reading starts in the cycle after the record
+starts, which places the first read of the status copy after it has been
+taken. The writer inserts the sequence number into the header and writes the
+status beat itself.
+
+Eigenvalues
+-----------
+
+``qh_mgs`` converts lambda_k and sigma^2 at the end of a solve from its float
+(value m * 2^(e - 17), mant bit 17 set) to binary32 in covariance units. The
+sign is kept, the exponent is e + the close's block exponent + 127, and the 17
+fraction bits of m fill the top of the 23-bit fraction. A column that was not
+kept gives zero, and so does sigma^2 of a zero matrix, whose noise estimate is
+skipped. ``qh_regs`` keeps the 26 meaningful bits of each of the five values
+per slot and reads them as zero until the slot's first solve.
+
+Checker
+-------
+
+``qh_dma_checker`` is bound by ``qh_dma_bind``. Beside the AXI rules of both
+sides (addresses and ``wlast`` held until taken, bursts of at most 16 beats
+inside a 4 KB page, ``wlast`` on the beat the burst length calls for, one read
+burst at a time) it asserts:
+
+* statistics bursts inside the 4 KB page at ``STATS_BASE``
+* every due statistics record either started or skipped, and skipped whenever
+  the write side is busy
+* a statistics record started only from idle, and no covariance hold or
+  covariance event while it runs
+* beat reads within the record and at most three beats in the reader
+
+The formal harness ``dv/formal/qh_dma_export_formal.sv`` leaves the
+statistics due strobe and beat data free beside the covariance inputs, so the
+``axi`` task proves the write channel rules over both record kinds and the
+``progress`` task bounds either kind.
