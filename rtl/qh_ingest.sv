@@ -101,15 +101,18 @@ module qh_ingest
 
   // clip counters
   qh_ingest_clip u_clip (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .beat_valid (beat_valid),
-      .beat_index (beat_index),
-      .beat_clip  (beat_clip),
-      .rd_index   (csr.clip_rd_index),
-      .rd_count   (csr.clip_rd_count),
-      .clear      (csr.clip_clear),
-      .clear_index(csr.clip_clear_index)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (beat_valid),
+      .beat_index   (beat_index),
+      .beat_clip    (beat_clip),
+      .rd_index     (csr.clip_rd_index),
+      .rd_count     (csr.clip_rd_count),
+      .clear        (csr.clip_clear),
+      .clear_index  (csr.clip_clear_index),
+      .stats_capture(csr.stats_capture),
+      .stats_pair   (csr.stats_clip_pair),
+      .stats_data   (csr.stats_clip_data)
   );
 
   // snapshot capture

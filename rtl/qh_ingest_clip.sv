@@ -13,7 +13,12 @@ module qh_ingest_clip
     input  logic [ SlotWidth-1:0] rd_index,
     output logic [CountWidth-1:0] rd_count,
     input  logic                  clear,
-    input  logic [ SlotWidth-1:0] clear_index
+    input  logic [ SlotWidth-1:0] clear_index,
+
+    // statistics record
+    input  logic                    stats_capture,
+    input  logic [             3:0] stats_pair,
+    output logic [2*CountWidth-1:0] stats_data
 );
 
   localparam int unsigned InputWidth = $clog2(NumInputs);
@@ -68,5 +73,16 @@ module qh_ingest_clip
       rd_count <= count_q[rd_index];
     end
   end
+
+  // copy for the statistics record
+  logic [NumInputs-1:0][CountWidth-1:0] count_snapshot;
+
+  always_ff @(posedge clk) begin
+    if (stats_capture) begin
+      count_snapshot <= count_q;
+    end
+  end
+
+  assign stats_data = {count_snapshot[{stats_pair, 1'b1}], count_snapshot[{stats_pair, 1'b0}]};
 
 endmodule

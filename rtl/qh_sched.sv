@@ -41,6 +41,7 @@ module qh_sched
   logic [NumSlots-1:0] window_short;
   logic [NumSlots-1:0] closing_short;
   logic                restart;
+  logic [        31:0] spectrum;
 
   qh_sched_window u_window (
       .clk          (clk),
@@ -59,7 +60,8 @@ module qh_sched
       .window_open  (window_open),
       .window_short (window_short),
       .closing_short(closing_short),
-      .restart      (restart)
+      .restart      (restart),
+      .spectrum     (spectrum)
   );
 
   // close policy, solve and failure counts
@@ -115,36 +117,60 @@ module qh_sched
   assign revert.revert     = rst_n ? revert_pulse : '0;
   assign csr.solver_busy   = busy;
 
-  // status word of the selected slot, one cycle behind status_slot
-  status_word_t status_next;
-  slot_t        status_slot;
-
-  assign status_slot = csr.status_slot;
-
-  always_comb begin
-    status_next = '{
-        channel: slotmap.channel[status_slot],
-        gen: slotmap.gen[status_slot],
-        outcome_seen: outcome_seen[status_slot],
-        last_outcome: last_outcome[status_slot],
-        fail_count: fail_count[status_slot],
+  // status word of a slot
+  function automatic status_word_t status_of(slot_t slot);
+    return
+    '{
+        channel: slotmap.channel[slot],
+        gen: slotmap.gen[slot],
+        outcome_seen: outcome_seen[slot],
+        last_outcome: last_outcome[slot],
+        fail_count: fail_count[slot],
         reserved: 1'b0,
-        window_short: window_short[status_slot],
-        solving: busy && busy_slot == status_slot,
-        close_pending: mark.close[status_slot],
-        start_pending: mark.start[status_slot],
-        window_open: window_open[status_slot],
-        use_projected: revert.use_projected[status_slot],
-        mapped: slotmap.mapped[status_slot]
-    };
-  end
+        window_short: window_short[slot],
+        solving: busy && busy_slot == slot,
+        close_pending: mark.close[slot],
+        start_pending: mark.start[slot],
+        window_open: window_open[slot],
+        use_projected: revert.use_projected[slot],
+        mapped: slotmap.mapped[slot]
+    }
+    ;
+  endfunction
 
+  // host read, one cycle behind status_slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.status_word <= '0;
     end else begin
-      csr.status_word <= status_next;
+      csr.status_word <= status_of(csr.status_slot);
     end
   end
+
+  // Take the record's copy a cycle after the capture strobe, because a host
+  // read samples the status word one cycle later than the regs counters.
+  logic stats_capture_q;
+  logic [NumSlots-1:0][31:0] status_snapshot;
+  logic [31:0] spectrum_snapshot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats_capture_q <= 1'b0;
+    end else begin
+      stats_capture_q <= csr.stats_capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stats_capture_q) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        status_snapshot[s] <= status_of(slot_t'(s));
+      end
+      spectrum_snapshot <= spectrum;
+    end
+  end
+
+  assign csr.stats_status   = status_snapshot[csr.stats_slot];
+  assign csr.stats_spectrum = spectrum_snapshot;
 
 endmodule

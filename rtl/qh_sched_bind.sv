@@ -20,5 +20,7 @@ bind qh_sched qh_sched_checker u_checker (
     .revert       (revert.revert),
     .busy         (busy),
     .restart      (restart),
-    .window_open  (window_open)
+    .window_open  (window_open),
+    .advance      (u_window.advance),
+    .spectrum     (spectrum)
 );

@@ -23,7 +23,9 @@ module qh_sched_checker
     input logic  [NumSlots-1:0] revert,
     input logic                 busy,
     input logic                 restart,
-    input logic  [NumSlots-1:0] window_open
+    input logic  [NumSlots-1:0] window_open,
+    input logic                 advance,
+    input logic  [        31:0] spectrum
 );
 
   localparam int unsigned OwedWidth = 8;
@@ -119,5 +121,15 @@ module qh_sched_checker
         enable
     ));
   end
+
+  // spectrum number: zero at a restart, one more at every later boundary, held otherwise
+  spectrum_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> spectrum == '0);
+  spectrum_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |=> spectrum == $past(
+      spectrum
+  ) + 32'd1);
+  spectrum_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart && !advance |=> $stable(spectrum));
 
 endmodule

@@ -22,12 +22,22 @@ interface qh_sched_csr_if;
   slot_t status_slot;
   logic [31:0] status_word;
 
+  // slot status and spectrum number as captured for a statistics record
+  logic stats_capture;
+  slot_t stats_slot;
+  logic [31:0] stats_status;
+  logic [31:0] stats_spectrum;
+
   modport regs(
-      output enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot,
-      input outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word
+      output enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot, stats_capture,
+      output stats_slot,
+      input outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word,
+      input stats_status, stats_spectrum
   );
   modport sched(
-      input enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot,
-      output outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word
+      input enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot, stats_capture,
+      input stats_slot,
+      output outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word,
+      output stats_status, stats_spectrum
   );
 endinterface

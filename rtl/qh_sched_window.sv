@@ -31,7 +31,10 @@ module qh_sched_window
     output logic [NumSlots-1:0] closing_short,
 
     // schedule restarted at this boundary
-    output logic restart
+    output logic restart,
+
+    // spectrum that began at the latest boundary, counted from the restart
+    output logic [31:0] spectrum
 );
 
   localparam int unsigned PeriodWidth = NintWidth - $clog2(NumSlots) - 1;
@@ -111,6 +114,16 @@ module qh_sched_window
       end else begin
         left <= left - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spectrum <= '0;
+    end else if (restart) begin
+      spectrum <= '0;
+    end else if (advance) begin
+      spectrum <= spectrum + 32'd1;
     end
   end
 

@@ -168,6 +168,11 @@ cycle after the address handshake, and takes ``clip_rd_count`` one cycle later.
 A host read therefore samples a clip counter in the cycle after its handshake,
 exactly as it samples the counters in ``qh_regs``.
 
+``stats_capture`` in cycle K copies all 32 counters as they stood in cycle K
+for the statistics record. ``stats_clip_data`` shows counters 2p + 1 (bits
+63:32) and 2p (bits 31:0) of that copy for ``stats_clip_pair`` p, without a
+register. The copy is not reset.
+
 Snapshot capture
 ----------------
 
@@ -256,6 +261,7 @@ slot maps                    2 x 32 x 9, flops           576
 generations                  32 x 8, flops               256
 tags                         2 x 32 x 12, flops          768
 clip counters                32 x 32, flops              1,024
+clip counter copy            32 x 32, flops              1,024
 ============================ =========================== ==========
 
 No flop array exceeds 4,096 bits.
@@ -312,7 +318,8 @@ Unit test
 emulates the ACM and the mark side of sched, and compares every output in every
 cycle against its own model. The model keeps the framing state as a position
 counter, the tables indexed by channel only (slot maps, conflicts and remaps
-are found by search), the clip counters, the capture state and a copy of every
+are found by search), the clip counters and their record copy, which it
+checks after random capture strobes, the capture state and a copy of every
 captured beat taken from the input stream. The emulated ACM raises ``busy``
 zero to two cycles after each hand-over, reads every beat of every valid slot in
 random order and pace, checks the data against the model, and holds the half

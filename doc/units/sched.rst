@@ -150,6 +150,15 @@ mark. SHORT is the short flag of the open window, and between a close mark and
 the next start it holds that of the closing window. GEN and CHANNEL come from
 ``slotmap`` and USE_PROJECTED from ``revert.use_projected``.
 
+For the statistics record the unit also keeps the number of the spectrum that
+began at the latest boundary, 0 at a restart and one more at every later
+boundary of the running schedule. In the cycle after ``csr.stats_capture`` it
+copies that number and the status words of all 32 slots, the words that
+``qh_regs`` reads for a host access whose index reaches ``csr.status_slot`` in
+the capture cycle.
+``csr.stats_status`` shows the copied word of ``csr.stats_slot`` and
+``csr.stats_spectrum`` the copied number, both without a register.
+
 Reset
 -----
 

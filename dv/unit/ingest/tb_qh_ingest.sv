@@ -37,6 +37,8 @@ module tb_qh_ingest;
     int                clip_rd_index;
     bit                clip_clear;
     int                clip_clear_index;
+    bit                stats_capture;
+    int                stats_pair;
     bit [NumSlots-1:0] mark_start;
     bit [NumSlots-1:0] mark_close;
     bit                busy;
@@ -130,6 +132,8 @@ module tb_qh_ingest;
 
   // model: clip counters, counting the beat presented in the cycle before
   bit [CountWidth-1:0] m_clip[NumInputs];
+  bit [CountWidth-1:0] m_clip_snapshot[NumInputs];
+  bit m_snapshot_valid;
   bit m_clip_valid;
   int m_clip_beat;
   bit [InputsPerBeat-1:0] m_clip_bits;
@@ -193,6 +197,7 @@ module tb_qh_ingest;
   int n_rejects;
   int n_remaps;
   int n_clear_hits;
+  int n_captures;
   int n_reads;
   int n_early_channel_edge;
   int n_valid_tags;
@@ -328,6 +333,8 @@ module tb_qh_ingest;
     csr.clip_rd_index = SlotWidth'($urandom);
     csr.clip_clear = 1'b0;
     csr.clip_clear_index = SlotWidth'($urandom);
+    csr.stats_capture = urange(0, 199) == 0;
+    csr.stats_clip_pair = 4'($urandom);
 
     // clear an input whose event reaches its counter in this very cycle
     if (!it.reset && m_clip_valid && m_clip_bits != 0 && urange(0, 2) == 0) begin
@@ -358,6 +365,8 @@ module tb_qh_ingest;
     cur.clip_rd_index = int'(csr.clip_rd_index);
     cur.clip_clear = csr.clip_clear;
     cur.clip_clear_index = int'(csr.clip_clear_index);
+    cur.stats_capture = csr.stats_capture;
+    cur.stats_pair = int'(csr.stats_clip_pair);
     cur.mark_start = mark.start;
     cur.mark_close = mark.close;
     cur.busy = snap.busy;
@@ -404,6 +413,7 @@ module tb_qh_ingest;
       m_slot_channel[s] = 0;
     end
     for (int i = 0; i < NumInputs; i++) m_clip[i] = '0;
+    m_snapshot_valid = 0;
     m_clip_valid = 0;
     m_clip_bits = '0;
     m_cap = Free;
@@ -482,6 +492,13 @@ module tb_qh_ingest;
     e_rd_map = cur.rd_shadow ? m_shadow[cur.rd_channel].map : m_active[cur.rd_channel].map;
     e_rd_slot = cur.rd_shadow ? m_shadow[cur.rd_channel].slot : m_active[cur.rd_channel].slot;
     e_clip_count = m_clip[cur.clip_rd_index];
+
+    // the record copy holds what a read in the capture cycle would return
+    if (cur.stats_capture) begin
+      for (int i = 0; i < NumInputs; i++) m_clip_snapshot[i] = m_clip[i];
+      m_snapshot_valid = 1;
+      n_captures++;
+    end
 
     // marks of a capture are sampled two edges after its boundary
     if (m_init_marks != 0) m_init_marks--;
@@ -690,6 +707,11 @@ module tb_qh_ingest;
     if (csr.clip_rd_count !== e_clip_count) begin
       $fatal(1, "cycle %0d: clip count %0d, expected %0d", cycle_count, csr.clip_rd_count,
              e_clip_count);
+    end
+    if (m_snapshot_valid && csr.stats_clip_data !== {m_clip_snapshot[2*cur.stats_pair+1],
+                                                     m_clip_snapshot[2*cur.stats_pair]}) begin
+      $fatal(1, "cycle %0d: captured clip pair %0d %h", cycle_count, cur.stats_pair,
+             csr.stats_clip_data);
     end
     if (snap.handover !== e_handover || mark.handover !== e_handover)
       $fatal(1, "cycle %0d: handover %b, expected %b", cycle_count, snap.handover, e_handover);
@@ -1045,10 +1067,11 @@ module tb_qh_ingest;
              n_err[2], n_err[3], n_early_channel_edge);
     $display("snapshot reads %0d, valid tags %0d, clipped beats %0d, clears on an event %0d",
              n_reads, n_valid_tags, n_clipped_beats, n_clear_hits);
-    $display("channel errors between spectra %0d, cycles %0d", n_channel_err_idle, cycle_count);
+    $display("channel errors between spectra %0d, cycles %0d, record captures %0d",
+             n_channel_err_idle, cycle_count, n_captures);
     if (n_err[1] == 0 || n_err[2] == 0 || n_err[3] == 0 || n_early_channel_edge == 0 ||
         n_handovers < 10 || n_overruns == 0 || n_rejects == 0 || n_clear_hits == 0 ||
-        n_reads == 0 || n_channel_err_idle == 0) begin
+        n_reads == 0 || n_channel_err_idle == 0 || n_captures == 0) begin
       $fatal(1, "scenario coverage incomplete");
     end
     $display("TEST PASSED");

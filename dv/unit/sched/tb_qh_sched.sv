@@ -668,6 +668,8 @@ module tb_qh_sched;
     csr.stale_limit = 4'd0;
     csr.solver_cfg = solver_cfg_t'({$urandom(), $urandom()});
     csr.status_slot = '0;
+    csr.stats_capture = 1'b0;
+    csr.stats_slot = '0;
     revert.use_projected = $urandom();
     wproj.commit_req = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
