@@ -22,6 +22,9 @@ module qh_mgs
   rank_t rank_q;
   logic [VecCols-1:0] mask_q;
   logic [7:0] iterations_q;
+  logic [VecCols-1:0] kept_q;
+  binary32_t [VecCols-1:0] lambda_q;
+  binary32_t sigma_q;
 
   logic start;
   logic vec_req;
@@ -38,6 +41,9 @@ module qh_mgs
   logic [VecCols-1:0] rank_mask;
   rank_t rank;
   logic [7:0] iterations;
+  logic [VecCols-1:0] kept;
+  sfloat_t [VecCols-1:0] lambda;
+  sfloat_t sigma;
 
   // a closed window waits here until the projector has let go of the q file
   always_ff @(posedge clk) begin
@@ -100,7 +106,10 @@ module qh_mgs
       .done         (done),
       .rank_mask    (rank_mask),
       .rank         (rank),
-      .iterations   (iterations)
+      .iterations   (iterations),
+      .kept         (kept),
+      .lambda       (lambda),
+      .sigma        (sigma)
   );
 
   qh_mgs_qstore u_qstore (
@@ -133,6 +142,11 @@ module qh_mgs
       rank_q       <= rank;
       mask_q       <= rank_mask;
       iterations_q <= iterations;
+      kept_q       <= kept;
+      sigma_q      <= to_binary32(sigma, exponent_q);
+      for (int c = 0; c < VecCols; c++) begin
+        lambda_q[c] <= kept[c] ? to_binary32(lambda[c], exponent_q) : '0;
+      end
     end
   end
 
@@ -142,6 +156,9 @@ module qh_mgs
   assign csr.solve_slot = job_q.slot;
   assign csr.solve_rank = rank_q;
   assign csr.solve_iterations = iterations_q;
+  assign csr.solve_kept = kept_q;
+  assign csr.solve_lambda = lambda_q;
+  assign csr.solve_sigma = sigma_q;
 
   assign subspace.valid = done_q && rst_n;
   assign subspace.job = job_q;

@@ -21,5 +21,12 @@ bind qh_mgs qh_mgs_checker u_checker (
     .fpu_newton    (u_ctrl.u_scalar.u_fpu.newton_active_q),
     .fpu_issue     (u_ctrl.u_scalar.fpu_valid),
     .remap         (slotmap.remap),
-    .warm_valid    (u_qstore.valid_q)
+    .warm_valid    (u_qstore.valid_q),
+    .done          (done),
+    .kept          (kept),
+    .lambda        (lambda),
+    .sigma         (sigma),
+    .exponent      (exponent_q),
+    .solve_kept    (csr.solve_kept),
+    .solve_lambda  (csr.solve_lambda)
 );

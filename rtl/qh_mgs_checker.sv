@@ -1,29 +1,37 @@
 module qh_mgs_checker
   import qh_pkg::*;
+  import qh_mgs_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 matrix_valid,
-    input logic                                 pending,
-    input logic                                 busy,
-    input logic                                 vec_req,
-    input logic                                 vec_gnt,
-    input vec_cmd_t                             vec_cmd,
-    input logic                                 vec_rsp_valid,
-    input logic                                 subspace_valid,
-    input logic                                 proj_busy,
-    input rank_t                                subspace_rank,
-    input logic     [ VecCols-1:0]              subspace_kept,
-    input rank_t                                columns,
-    input logic                                 solve_done,
-    input logic                                 host_req,
-    input logic                                 host_rvalid,
-    input logic                                 store_en,
-    input logic                                 host_go,
-    input logic                                 fpu_newton,
-    input logic                                 fpu_issue,
-    input logic     [NumSlots-1:0]              remap,
-    input logic     [NumSlots-1:0][VecCols-1:0] warm_valid
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  matrix_valid,
+    input logic                                  pending,
+    input logic                                  busy,
+    input logic                                  vec_req,
+    input logic                                  vec_gnt,
+    input vec_cmd_t                              vec_cmd,
+    input logic                                  vec_rsp_valid,
+    input logic                                  subspace_valid,
+    input logic                                  proj_busy,
+    input rank_t                                 subspace_rank,
+    input logic      [ VecCols-1:0]              subspace_kept,
+    input rank_t                                 columns,
+    input logic                                  solve_done,
+    input logic                                  host_req,
+    input logic                                  host_rvalid,
+    input logic                                  store_en,
+    input logic                                  host_go,
+    input logic                                  fpu_newton,
+    input logic                                  fpu_issue,
+    input logic      [NumSlots-1:0]              remap,
+    input logic      [NumSlots-1:0][VecCols-1:0] warm_valid,
+    input logic                                  done,
+    input logic      [ VecCols-1:0]              kept,
+    input sfloat_t   [ VecCols-1:0]              lambda,
+    input sfloat_t                               sigma,
+    input logic      [ExpWidth-1:0]              exponent,
+    input logic      [ VecCols-1:0]              solve_kept,
+    input binary32_t [ VecCols-1:0]              solve_lambda
 );
 
   logic host_open_q;
@@ -76,6 +84,32 @@ module qh_mgs_checker
   a_rank_in_columns :
   assert property (@(posedge clk) disable iff (!rst_n) subspace_valid |-> subspace_rank <= columns
       || (columns == '0 && subspace_rank <= rank_t'(1)));
+
+  // record values: every ranked column is kept, and dropped columns read zero
+  a_rank_within_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_done |-> (subspace_kept & ~solve_kept) == '0);
+
+  for (genvar k = 0; k < VecCols; k++) begin : g_value
+    a_dropped_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        solve_done && !solve_kept[k] |-> solve_lambda[k] == '0);
+
+    // the conversion is exact only while the biased exponent stays in the normal range
+    a_lambda_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done && kept[k] && lambda[k].mant != '0 |-> lambda[k].mant[FloatMantWidth-1] &&
+        binary32_biased_exp(
+        lambda[k].exp, exponent
+    ) inside {[1 : 254]});
+  end
+
+  a_sigma_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && sigma.mant != '0 |-> !sigma.sign && sigma.mant[FloatMantWidth-1] &&
+      binary32_biased_exp(
+      sigma.exp, exponent
+  ) inside {[1 : 254]});
 
   // host reads, one at a time, waiting for a free ram cycle
   a_host_one :

@@ -36,10 +36,13 @@ module qh_mgs_ctrl
     output logic [        VecCols-1:0] valid_data,
 
     // result
-    output logic                done,
-    output logic  [VecCols-1:0] rank_mask,
-    output rank_t               rank,
-    output logic  [        7:0] iterations
+    output logic                  done,
+    output logic    [VecCols-1:0] rank_mask,
+    output rank_t                 rank,
+    output logic    [        7:0] iterations,
+    output logic    [VecCols-1:0] kept,
+    output sfloat_t [VecCols-1:0] lambda,
+    output sfloat_t               sigma
 );
 
   mgs_state_e state_q;
@@ -73,6 +76,7 @@ module qh_mgs_ctrl
   logic [FloatMantWidth-1:0] root_mant;
   logic signed [FloatExpWidth-1:0] root_exp;
   logic coef_valid;
+  sfloat_t sigma_reg;
 
   qh_mgs_scalar u_scalar (
       .clk          (clk),
@@ -97,7 +101,9 @@ module qh_mgs_ctrl
       .converged    (converged),
       .rank_now     (rank_now),
       .root_mant    (root_mant),
-      .root_exp     (root_exp)
+      .root_exp     (root_exp),
+      .result_lambda(lambda),
+      .result_sigma (sigma_reg)
   );
 
   qh_mgs_cmd u_cmd (
@@ -519,6 +525,10 @@ module qh_mgs_ctrl
   assign done = state_q == StDone;
   assign rank_mask = rank_mask_q;
   assign iterations = iter_q;
+  assign kept = kept_q;
+
+  // a zero matrix skips the noise estimate, so its register still holds an older solve
+  assign sigma = zero_q ? FloatZero : sigma_reg;
 
   always_comb begin
     rank = '0;

@@ -84,6 +84,26 @@ package qh_mgs_pkg;
     return {mant != '0, ~exp[FloatExpWidth-1], exp[FloatExpWidth-2:0], mant};
   endfunction
 
+  // a float in units of T as binary32 in units of R = T * 2^exponent
+  localparam int unsigned Binary32SumWidth = FloatExpWidth + 2;
+
+  function automatic logic signed [Binary32SumWidth-1:0] binary32_biased_exp(
+      logic signed [FloatExpWidth-1:0] exp, logic [ExpWidth-1:0] exponent);
+    return Binary32SumWidth'(exp) + Binary32SumWidth'(signed'({1'b0, exponent})) +
+        Binary32SumWidth'(Binary32Bias);
+  endfunction
+
+  function automatic binary32_t to_binary32(sfloat_t value, logic [ExpWidth-1:0] exponent);
+    binary32_t result;
+    result = '0;
+    if (value.mant != '0) begin
+      result.sign = value.sign;
+      result.exp  = Binary32ExpWidth'(binary32_biased_exp(value.exp, exponent));
+      result.frac = {value.mant[FloatMantWidth-2:0], (Binary32FracWidth - FloatMantWidth + 1)'(0)};
+    end
+    return result;
+  endfunction
+
   // scalar register of column c above a base register
   function automatic logic [RegWidth-1:0] reg_of(reg_e base, logic [VecColWidth-1:0] c);
     return base + RegWidth'(c);

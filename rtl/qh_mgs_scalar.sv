@@ -35,7 +35,11 @@ module qh_mgs_scalar
     output logic                             converged,
     output logic        [       VecCols-1:0] rank_now,
     output logic        [FloatMantWidth-1:0] root_mant,
-    output logic signed [ FloatExpWidth-1:0] root_exp
+    output logic signed [ FloatExpWidth-1:0] root_exp,
+
+    // results for the statistics record
+    output sfloat_t [VecCols-1:0] result_lambda,
+    output sfloat_t               result_sigma
 );
 
   localparam int unsigned PendWidth = 4;
@@ -121,6 +125,13 @@ module qh_mgs_scalar
   );
   assign root_mant = reg_q[RegRoot].mant;
   assign root_exp = reg_q[RegRoot].exp;
+
+  always_comb begin
+    for (int c = 0; c < VecCols; c++) begin
+      result_lambda[c] = reg_q[reg_of(RegLambda, VecColWidth'(c))];
+    end
+  end
+  assign result_sigma = reg_q[RegSigma];
 
   // every kept column settled and none came back this iteration
   always_comb begin

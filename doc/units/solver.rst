@@ -40,7 +40,8 @@ port         modport                    use
 ``subspace`` ``qh_subspace_if.mgs``     hand-off to the projector
 ``slotmap``  ``qh_slotmap_if.monitor``  generations and remaps of the slots
 ``hostrd``   ``qh_hostrd_if.mem``       host reads of the warm-start store
-``csr``      ``qh_solver_csr_if.mgs``   ``solve_done`` with slot, rank, iterations
+``csr``      ``qh_solver_csr_if.mgs``   ``solve_done`` with slot, rank, iterations,
+                                        kept mask, eigenvalues
 ============ ========================== =======================================
 
 ``qh_proj``
@@ -254,6 +255,12 @@ When the solve ends, the warm start is stored (below), then ``solve_done`` and
 ``subspace.valid`` are high together for one cycle. ``subspace.kept`` is the
 rank mask and ``subspace.rank`` its population count, at most d. The Q columns
 stay in the V file for the projector.
+
+With ``solve_done`` the ``csr`` port also carries the kept mask (the columns not
+dropped in the last iteration), lambda_k of every kept column and sigma^2, each
+converted to binary32 in covariance units as the DMA unit document describes.
+A column that was not kept reads zero, and a zero matrix gives a kept mask,
+eigenvalues and sigma^2 of zero.
 
 Warm start
 ~~~~~~~~~~

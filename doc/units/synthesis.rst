@@ -139,25 +139,28 @@ Storage
 instances and adds every flop array over 4,096 bits, where an array is one
 declared variable.
 
-=============================== ========= ==========
-instance or array               count     bits
-=============================== ========= ==========
-fakeram7_256x256                30        1,966,080
-fakeram_256x128                 4         131,072
-fakeram7_128x64                 4         32,768
-fakeram7_256x32                 1         8,192
-fakeregfile_128x64              140       1,146,880
-fakeregfile_32x46               36        52,992
-``u_mvu.u_file.v_q``            flops     4,608
-``u_mvu.u_file.z_q``            flops     4,608
-``u_wstore.u_stage.stage_rows`` flops     6,144
-total                                     3,353,344
-=============================== ========= ==========
+===================================== ========= ==========
+instance or array                     count     bits
+===================================== ========= ==========
+fakeram7_256x256                      30        1,966,080
+fakeram_256x128                       4         131,072
+fakeram7_128x64                       4         32,768
+fakeram7_256x32                       1         8,192
+fakeregfile_128x64                    140       1,146,880
+fakeregfile_32x46                     36        52,992
+``u_mvu.u_file.v_q``                  flops     4,608
+``u_mvu.u_file.z_q``                  flops     4,608
+``u_regs.u_results.value_snapshot``   flops     4,160
+``u_regs.u_results.value_store``      flops     4,160
+``u_wstore.u_stage.stage_rows``       flops     6,144
+total                                           3,361,664
+===================================== ========= ==========
 
 The total is within the limit of 3,400,000 bits. The staging shift word
 (32 bits) is a separate variable below the line and is therefore not
-counted, which is why the total is 32 bits below the memory table of the
-Quahog-RFI architecture.
+counted. The two eigenvalue arrays of ``qh_regs`` (32 slots x 5 values x 26
+bits each, one live and one copy for the statistics record) came after the
+memory table of the Quahog-RFI architecture and are not in it.
 
 Not run
 -------
