@@ -15,6 +15,7 @@ TRI_ENTRIES = 528
 SUPPRESSION_TARGET_DB = -40.0
 LOOK_GAIN_TOLERANCE_DB = 0.5
 INVARIANT_LIMIT = 2.0**-10
+EIGH_MARGIN_DB = 3.0
 
 
 def tri_pairs():
@@ -64,6 +65,20 @@ def projector(r, columns, alpha):
 
 def project(w, q):
     return w - (q @ (q.conj().T @ w.T)).T
+
+
+def requantize(w_prime, shifts):
+    # the projector's 12-bit rule on weights in quiescent steps, as effective weights
+    out = np.zeros_like(w_prime)
+    for b in range(w_prime.shape[0]):
+        largest = max(np.abs(w_prime[b].real).max(), np.abs(w_prime[b].imag).max())
+        bits = int(np.floor(largest * 256.0)).bit_length()
+        power = 19 - bits if bits else 0
+        bank = int(np.clip(shifts[b] + power, 0, 15))
+        scaled = w_prime[b] * 2.0 ** (bank - shifts[b])
+        parts = [np.clip(np.floor(part + 0.5), -2048, 2047) for part in (scaled.real, scaled.imag)]
+        out[b] = (parts[0] + 1j * parts[1]) / 2.0**bank
+    return out
 
 
 def live(meta):
@@ -124,12 +139,26 @@ def evaluate(args):
     looks = [live(meta) * qh_array.steering(u, v) for u, v in meta["looks"]]
     sources = [live(meta) * qh_array.steering(s["u"], s["v"]) for s in meta["interferers"]]
     ok = True
+    invariant = None
 
+    name = args.name or args.stem
+    report = not args.no_target and not args.summed_target
     print(f"{args.stem}: window of {header['snapshots']} snapshots, clipped {header['clipped']}, "
           f"eigenvalues {np.array2string(values[:6] / max(noise, 1e-30), precision=1)} x noise {noise:.3g}, "
           f"reference rank {rank}")
+
+    # the design's rank must be the one eigh gives under the same rule
     if args.rank is not None:
-        print(f"  solver rank {args.rank}, reference {rank}")
+        threshold = args.alpha * noise
+        print(f"  solver rank {args.rank}, reference {rank}: top {args.columns} eigenvalues "
+              f"{np.array2string(values[:args.columns], precision=4)}, sigma^2 {noise:.4g}, "
+              f"alpha sigma^2 {threshold:.4g}")
+        if args.rank != rank:
+            print(f"  FAIL solver rank {args.rank} differs from the reference rank {rank}")
+            ok = False
+        if report:
+            print(f"MEASURED {name}.rank {args.rank} target {rank} {'met' if args.rank == rank else 'MISSED'} "
+                  f"(eigh rank, alpha {args.alpha:g}, d {args.columns})")
 
     measured = None
     if args.probe_out:
@@ -168,6 +197,7 @@ def evaluate(args):
               f"limit 2^-10: {verdict}")
         print(f"  bank shifts {bank_shifts.tolist()}, quiescent shifts {shifts.tolist()}")
         ok &= worst < INVARIANT_LIMIT
+        invariant = worst
         if measured is not None:
             mismatch = np.abs(measured - readback).max() / np.abs(readback).max()
             print(f"  readback against fitted weights: largest relative difference {mismatch:.2e}")
@@ -181,32 +211,73 @@ def evaluate(args):
         print("  no solver result to check")
         return 1
 
+    before = np.array([[abs(np.vdot(w_eff[b], a)) ** 2 for a in sources] for b in range(8)])
+    after = np.array([[abs(np.vdot(measured[b], a)) ** 2 for a in sources] for b in range(8)])
+    after_ref = np.array([[abs(np.vdot(reference[b], a)) ** 2 for a in sources] for b in range(8)])
+    suppression = np.vectorize(db)(after / before) if sources else np.zeros((8, 0))
+    suppression_ref = np.vectorize(db)(after_ref / before) if sources else np.zeros((8, 0))
+
+    # the reference at 12 bits shows how much of a gap the weight format alone leaves
+    quantized = requantize(project(w, q), shifts)
+    after_quantized = np.array([[abs(np.vdot(quantized[b], a)) ** 2 for a in sources] for b in range(8)])
+    suppression_quantized = np.vectorize(db)(after_quantized / before) if sources else np.zeros((8, 0))
+
     print("  beam  look gain dB   ref    diff | interferer power after/before dB, solver (ref)")
+    gain_diff = np.zeros(8)
     for b in range(8):
         quiet = abs(np.vdot(w_eff[b], looks[b]))
         gain = 20 * np.log10(abs(np.vdot(measured[b], looks[b])) / quiet)
         gain_ref = 20 * np.log10(abs(np.vdot(reference[b], looks[b])) / quiet)
-        cells = []
-        for a in sources:
-            before = abs(np.vdot(w_eff[b], a)) ** 2
-            cells.append(f"{db(abs(np.vdot(measured[b], a)) ** 2 / before):7.1f} ({db(abs(np.vdot(reference[b], a)) ** 2 / before):6.1f})")
-        diff = gain - gain_ref
-        flag = "" if abs(diff) <= LOOK_GAIN_TOLERANCE_DB else "  FAIL"
-        ok &= abs(diff) <= LOOK_GAIN_TOLERANCE_DB
-        print(f"  {b:4d} {gain:9.2f} {gain_ref:8.2f} {diff:7.2f} | {' '.join(cells)}{flag}")
+        cells = [f"{suppression[b, k]:7.1f} ({suppression_ref[b, k]:6.1f})" for k in range(len(sources))]
+        gain_diff[b] = gain - gain_ref
+        flag = "" if abs(gain_diff[b]) <= LOOK_GAIN_TOLERANCE_DB else "  FAIL"
+        print(f"  {b:4d} {gain:9.2f} {gain_ref:8.2f} {gain_diff[b]:7.2f} | {' '.join(cells)}{flag}")
+    ok &= bool(np.all(np.abs(gain_diff) <= LOOK_GAIN_TOLERANCE_DB))
 
-    # the target is read on the whole beam output, all eight beams together
-    for k, a in enumerate(sources):
-        if k < args.nulled_sources or args.nulled_sources < 0:
-            before = sum(abs(np.vdot(w_eff[b], a)) ** 2 for b in range(8))
-            after = sum(abs(np.vdot(measured[b], a)) ** 2 for b in range(8))
-            after_ref = sum(abs(np.vdot(reference[b], a)) ** 2 for b in range(8))
-            met = db(after / before) <= SUPPRESSION_TARGET_DB
+    held = [k for k in range(len(sources)) if args.nulled_sources < 0 or k < args.nulled_sources]
+    if args.summed_target:
+        # whole beam output, all eight beams together
+        for k in held:
+            total = db(after[:, k].sum() / before[:, k].sum())
+            total_ref = db(after_ref[:, k].sum() / before[:, k].sum())
+            met = total <= SUPPRESSION_TARGET_DB
             verdict = ("pass" if met else "FAIL") if not args.no_target else ("met" if met else "not met, not held")
             s = meta["interferers"][k]
-            print(f"  interferer {k} at ({s['u']}, {s['v']}), {s['inr_db']} dB INR: {db(after / before):.1f} dB "
-                  f"(reference {db(after_ref / before):.1f} dB), target {SUPPRESSION_TARGET_DB:.0f} dB: {verdict}")
+            print(f"  interferer {k} at ({s['u']}, {s['v']}), {s['inr_db']} dB INR, summed over the beams: "
+                  f"{total:.1f} dB (reference {total_ref:.1f} dB), target {SUPPRESSION_TARGET_DB:.0f} dB: {verdict}")
             ok &= met or args.no_target
+    elif held:
+        # every beam and every interferer on its own
+        for k in held:
+            s = meta["interferers"][k]
+            for b in range(8):
+                if suppression[b, k] <= SUPPRESSION_TARGET_DB:
+                    continue
+                note = ""
+                if suppression[b, k] - suppression_ref[b, k] > EIGH_MARGIN_DB:
+                    note = f", {suppression[b, k] - suppression_ref[b, k]:.1f} dB worse than the reference"
+                verdict = "FAIL" if not args.no_target else "not held"
+                print(f"  {verdict} beam {b} interferer {k} ({s['inr_db']} dB INR): {suppression[b, k]:.1f} dB, "
+                      f"reference {suppression_ref[b, k]:.1f} dB{note} (reference at 12 bits "
+                      f"{suppression_quantized[b, k]:.1f} dB)")
+        worst = max(((b, k) for k in held for b in range(8)), key=lambda cell: suppression[cell])
+        met = suppression[worst] <= SUPPRESSION_TARGET_DB
+        ok &= met or args.no_target
+        if report:
+            b, k = worst
+            print(f"MEASURED {name}.suppression_db {suppression[worst]:.1f} target {SUPPRESSION_TARGET_DB:.0f} "
+                  f"{'met' if met else 'MISSED'} (worst beam {b}, interferer {k} at "
+                  f"{meta['interferers'][k]['inr_db']:g} dB INR, eigh {suppression_ref[worst]:.1f} dB)")
+
+    if report:
+        b = int(np.argmax(np.abs(gain_diff)))
+        met = abs(gain_diff[b]) <= LOOK_GAIN_TOLERANCE_DB
+        print(f"MEASURED {name}.look_gain_vs_eigh_db {gain_diff[b]:.2f} target {LOOK_GAIN_TOLERANCE_DB:g} "
+              f"{'met' if met else 'MISSED'} (worst beam {b})")
+        if invariant is not None:
+            met = invariant < INVARIANT_LIMIT
+            print(f"MEASURED {name}.qhw_over_w_log2 {np.log2(max(invariant, 1e-30)):.1f} target -10 "
+                  f"{'met' if met else 'MISSED'}")
     if args.expect_rank is not None and rank != args.expect_rank:
         print(f"  FAIL reference rank {rank}, scenario expects {args.expect_rank}")
         ok = False
@@ -262,6 +333,9 @@ def main():
     check.add_argument("--expect-rank", type=int)
     check.add_argument("--nulled-sources", type=int, default=-1, help="interferers the target applies to")
     check.add_argument("--no-target", action="store_true", help="print the suppression without holding the target")
+    check.add_argument("--summed-target", action="store_true",
+                       help="hold the target on the output summed over the eight beams, not beam by beam")
+    check.add_argument("--name", help="prefix of the MEASURED lines, the stem by default")
     check.add_argument("--weights-alt", help="a second quiescent weight set the projection may have used")
     check.set_defaults(run=evaluate)
 

@@ -238,7 +238,8 @@ class NullRun {
                             " --rank " + std::to_string(rank());
     if (projected) arguments += " --readback " + folder_ + "/" + stem_ + ".readback";
     if (expect_rank) arguments += " --expect-rank " + std::to_string(*expect_rank);
-    if (!setup_.hold_target) arguments += " --no-target";
+    // these cases hold the target on the summed output of a 1,024-spectrum window
+    arguments += setup_.hold_target ? " --summed-target" : " --no-target";
     run_python("dv/ref/qh_projector.py", arguments);
   }
 

@@ -224,7 +224,8 @@ class SolverRun {
     std::string arguments = "evaluate --dir " + folder_ + " --stem " + stem_ + " --record " + folder_ + "/" + stem_ +
                             ".record --probe-out " + folder_ + "/" + stem_ + ".probe_out --columns " +
                             std::to_string(config_.columns) + " --alpha " + std::to_string(config_.alpha) +
-                            " --rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK);
+                            " --rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK) + " --name " +
+                            h.options().test;
     if (projected) arguments += " --readback " + folder_ + "/" + stem_ + ".readback";
     if (expect_rank) arguments += " --expect-rank " + std::to_string(*expect_rank);
     if (!scenario_.target) arguments += " --no-target";
