@@ -272,6 +272,8 @@ QH_TEST(solver_inr40, 6000000) { null_one(h, Scenario{"inr40", 4096, 1, 0, "full
 QH_TEST(solver_four, 6000000) { null_one(h, Scenario{"four", 4096, 1, 0, "full", 4, true}); }
 QH_TEST(solver_near_pair, 6000000) { null_one(h, Scenario{"near_pair", 4096, 1, 0, "full", 5, true}); }
 QH_TEST(solver_small_weights_4096, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}); }
+QH_TEST(solver_onset_4096, 6000000) { null_one(h, Scenario{"onset", 4096, 1, 0, "full", 17, true}); }
+QH_TEST(solver_dead_elements_4096, 6000000) { null_one(h, Scenario{"dead", 4096, 1, 0, "full", 18, true}); }
 
 // the same checks on 1,024-spectrum windows, where the suppression is printed but not held to the target
 QH_TEST(solver_full_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "full", 7}); }
