@@ -14,7 +14,7 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr clean
+.PHONY: all ci ci-formal-long lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr clean
 
 all: lint elab test
 
@@ -81,7 +81,12 @@ pnr:
 	$(MAKE) -C syn pnr
 
 # the CI run: coverage runs the unit benches and the top-level list, with assertions on
-ci: lint elab coverage formal mutants-ci
+ci: lint elab coverage ci-formal-long mutants-ci
+
+# the long runs share the machine with the proofs, which keep one core busy
+# -k so that a failed proof still leaves every MEASURED line in the log
+ci-formal-long:
+	$(MAKE) -k -j2 --no-print-directory formal test-long
 
 clean:
 	rm -rf $(BUILD)

@@ -249,13 +249,45 @@ takes Q from ``numpy.linalg.eigh`` with the specification's rank rule
 above 0 and above alpha sigma^2), and projects the quiescent weights. It fits
 the effective weights of each beam to the delivered probe outputs by least
 squares, then prints per beam the look-direction gain of the solver and of the
-reference, and the interferer power after over before. The suppression target
-is read on the whole beam output, summed over the eight beams, and per-beam
-values are printed. ||Q^H w'|| is computed from the read-back projected weights
+reference, and for every interferer its power in the beam with the committed
+weights over its power with the quiescent weights, beside the same ratio for
+the reference. ||Q^H w'|| is computed from the read-back projected weights
 scaled by their bank shifts against ||w|| scaled by the channel shift, with Q
-from the reference subspace. ``qh_ref_selftest.py`` runs the evaluation on an
-emulated 12-bit projector, which must pass, and on one with a damaged subspace,
-which must fail.
+from the reference subspace.
+
+The rank in ``SLOT_RESULT`` must equal the reference rank under the same alpha
+and d. This is held on every window the evaluation sees, short ones included,
+because both apply one rule to one covariance. On a 4,096-spectrum window the
+evaluation also holds the targets below and prints each as a ``MEASURED`` line
+that starts with the test name.
+
+================================= ============================================== ==============
+line                              value                                          held
+================================= ============================================== ==============
+``<test>.suppression_db``         the largest ratio over every beam and          -40 dB or less
+                                  interferer, with its beam, interferer and the
+                                  reference's ratio in the same cell
+``<test>.look_gain_vs_eigh_db``   the largest difference in look-direction gain  0.5 dB or less
+                                  between committed weights and reference, with
+                                  its beam
+``<test>.qhw_over_w_log2``        log2 of ||Q^H w'|| / ||w|| in the worst beam   below -10
+``<test>.rank``                   the rank in ``SLOT_RESULT``, against the       equal
+                                  reference rank
+================================= ============================================== ==============
+
+Every cell that misses -40 dB is printed with the reference's ratio and with
+the ratio of the reference's w' requantized by the projector's 12-bit rule. A
+cell where the design is more than 3 dB worse than the reference is marked.
+The requantized figure shows how much of such a gap the 12+12-bit weight
+format leaves on its own. On 1,024-spectrum windows the suppression is printed
+and not held, except in the design review cases, which hold -40 dB on the
+output summed over the eight beams.
+
+``qh_ref_selftest.py`` runs the evaluation on an emulated 12-bit projector,
+which must pass, and on one with a damaged subspace, which must fail. The
+suppression target is held only in its 40 dB case, because at 10 dB, with four
+interferers and with the near pair some beams miss it even in double
+precision.
 
 Solver flow
 ~~~~~~~~~~~
@@ -275,7 +307,8 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 1.2 to 3.2 million.
+to 6 million cycles. The others take about 1.2 to 3.2 million. A long test
+that misses a target is marked ``known-failure`` in its list.
 
 .. list-table::
    :header-rows: 1
@@ -309,13 +342,19 @@ to 6 million cycles. The others take about 1.2 to 3.2 million.
      - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
      - long
    * - solver_inr10, _inr25, _inr40
-     - one interferer, 4,096-spectrum window: -40 dB on the beam output, look gain within 0.5 dB of the reference, the invariant
+     - one interferer, 4,096-spectrum window: -40 dB in every beam, look gain within 0.5 dB of the reference, the invariant and the reference rank
      - long
    * - solver_four, solver_near_pair
-     - four interferers, and the near pair, on 4,096-spectrum windows
+     - the same checks with four interferers, and with the near pair
      - long
    * - solver_small_weights_4096
      - inr25 with weights of magnitude 128
+     - long
+   * - solver_onset_4096
+     - the onset scenario, the interferer switching on at spectrum 2,048 of the window
+     - long
+   * - solver_dead_elements_4096
+     - the dead scenario, inputs 5, 17 and 30 at zero
      - long
    * - solver_full_weights, solver_small_weights
      - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed
@@ -347,6 +386,35 @@ to 6 million cycles. The others take about 1.2 to 3.2 million.
    * - solver_drops_pending
      - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank
      - short
+
+Long runs in CI
+~~~~~~~~~~~~~~~
+
+``make ci`` runs ``make test-long`` beside ``make formal`` (target
+``ci-formal-long``), because the proofs run one task at a time and leave the
+other cores idle. ``make test-long`` builds the top level without coverage and
+runs the long list on ``JOBS`` parallel jobs, by default one for each core. A
+known failure is reported and does not fail the target, so every ``MEASURED``
+line of the list appears in the CI log. Every run of the list is in CI.
+
+The figures below were taken on a shared 8-core machine under a load of 14 to
+24, so wall times are inflated. Single runs were timed two at a time.
+
+==================================== ===================== ===============
+step                                 processor time        wall time
+==================================== ===================== ===============
+top-level build, ``-j 2``            182 s                 112 s
+one long run (each of the eight)     91 to 99 s            178 to 249 s
+the eight runs, ``JOBS=2``           about 13 min          734 s
+``ci-formal-long``, ``JOBS=1``       929 s                 912 s
+==================================== ===================== ===============
+
+In both list runs the binary was already built. With ``JOBS=1`` the runs go
+one at a time beside the proofs, which passed in 212 s. Each run peaks at
+370 MB. By these figures the list and its build need about 16
+processor-minutes. On two cores that is about 8 minutes of wall time, part of
+it beside the proofs, and on eight cores the runs go in one round of about one
+run's length after the build.
 
 Assumptions
 ~~~~~~~~~~~
