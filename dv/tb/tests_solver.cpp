@@ -224,7 +224,8 @@ class SolverRun {
     std::string arguments = "evaluate --dir " + folder_ + " --stem " + stem_ + " --record " + folder_ + "/" + stem_ +
                             ".record --probe-out " + folder_ + "/" + stem_ + ".probe_out --columns " +
                             std::to_string(config_.columns) + " --alpha " + std::to_string(config_.alpha) +
-                            " --rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK);
+                            " --rank " + std::to_string(result & QH_SLOT_RESULT_RANK_MASK) + " --name " +
+                            h.options().test;
     if (projected) arguments += " --readback " + folder_ + "/" + stem_ + ".readback";
     if (expect_rank) arguments += " --expect-rank " + std::to_string(*expect_rank);
     if (!scenario_.target) arguments += " --no-target";
@@ -271,6 +272,8 @@ QH_TEST(solver_inr40, 6000000) { null_one(h, Scenario{"inr40", 4096, 1, 0, "full
 QH_TEST(solver_four, 6000000) { null_one(h, Scenario{"four", 4096, 1, 0, "full", 4, true}); }
 QH_TEST(solver_near_pair, 6000000) { null_one(h, Scenario{"near_pair", 4096, 1, 0, "full", 5, true}); }
 QH_TEST(solver_small_weights_4096, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}); }
+QH_TEST(solver_onset_4096, 6000000) { null_one(h, Scenario{"onset", 4096, 1, 0, "full", 17, true}); }
+QH_TEST(solver_dead_elements_4096, 6000000) { null_one(h, Scenario{"dead", 4096, 1, 0, "full", 18, true}); }
 
 // the same checks on 1,024-spectrum windows, where the suppression is printed but not held to the target
 QH_TEST(solver_full_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "full", 7}); }
