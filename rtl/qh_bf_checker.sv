@@ -29,10 +29,20 @@ module qh_bf_checker
     input logic                       fifo_push,
     input logic                       fifo_push_tlast,
     input logic                       fifo_full,
-    input logic                       mark_empty,
     input logic                       fifo_pop,
     input logic                       fifo_empty,
     input logic  [FifoCountWidth-1:0] fifo_count,
+    input logic                       hold_drop,
+    input logic                       open_drop,
+
+    // marker queue
+    input logic                           mark_push,
+    input out_mark_t                      mark_in,
+    input logic                           mark_full,
+    input logic                           mark_pop,
+    input channel_t                       mark_head_channel,
+    input logic                           mark_empty,
+    input logic      [MarkCountWidth-1:0] mark_count,
 
     // beam output
     input logic                        m_axis_tvalid,
@@ -43,13 +53,14 @@ module qh_bf_checker
 );
 
   localparam int unsigned BeatCountWidth = $clog2(OutBeatsPerSpectrum + 1);
-  localparam int unsigned PairIndexWidth = $clog2(PairsPerChannel);
 
   logic in_spectrum;
   logic [BeatCountWidth-1:0] taken;
   logic [BeatCountWidth-1:0] written;
   logic [BeatCountWidth-1:0] delivered;
   logic [BeatCountWidth:0] committed;
+  logic first_drop;
+  logic [MarkCountWidth-1:0] ends_stored;
 
   // beat contract
   always_ff @(posedge clk) begin
@@ -137,10 +148,6 @@ module qh_bf_checker
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
   else $error("qh_bf: fifo push while full");
 
-  a_mark_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_empty == fifo_empty)
-  else $error("qh_bf: marker fifo out of step with the data fifo");
-
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty)
   else $error("qh_bf: fifo pop while empty");
@@ -167,6 +174,76 @@ module qh_bf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push && written == BeatCountWidth'(OutBeatsPerSpectrum - 1) |-> fifo_push_tlast)
   else $error("qh_bf: spectrum longer than OutBeatsPerSpectrum");
+
+  // marker queue
+  always_ff @(posedge clk) begin
+    if (fifo_push && hold_first) begin
+      first_drop <= hold_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ends_stored <= '0;
+    end else begin
+      ends_stored <= ends_stored + MarkCountWidth'(fifo_push && fifo_push_tlast) -
+          MarkCountWidth'(fifo_pop && m_axis_tlast);
+    end
+  end
+
+  a_mark_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> !mark_full)
+  else $error("qh_bf: marker queue push while full");
+
+  a_mark_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_pop |-> !mark_empty)
+  else $error("qh_bf: marker queue pop while empty");
+
+  a_mark_push :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_push == (fifo_push && fifo_push_tlast))
+  else $error("qh_bf: marker not pushed with a spectrum terminator");
+
+  a_mark_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_push |-> mark_in.last_channel == written[BeatCountWidth-2:PairIndexWidth] &&
+      mark_in.drop == first_drop)
+  else $error("qh_bf: marker entry differs from the spectrum written");
+
+  a_open_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_push && hold_first |=> open_drop == $past(
+      hold_drop
+  ))
+  else $error("qh_bf: open spectrum drop flag not taken from its first beat");
+
+  a_mark_count :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_count == ends_stored)
+  else $error("qh_bf: marker queue count differs from the terminators in the fifo");
+
+  a_mark_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_count <= MarkCountWidth'(MarkDepth))
+  else $error("qh_bf: more spectra in the fifo than the marker queue holds");
+
+  // the head entry belongs to the spectrum being read, and an empty queue
+  // leaves the reader inside the spectrum still being written
+  a_mark_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !mark_empty |->
+      delivered <= {1'b0, mark_head_channel, PairIndexWidth'(PairsPerChannel - 1)})
+  else $error("qh_bf: reader past the terminator at the queue head");
+
+  a_mark_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_empty |-> (BeatCountWidth + 1)'(fifo_count) ==
+      (BeatCountWidth + 1)'(written) - (BeatCountWidth + 1)'(delivered))
+  else $error("qh_bf: fifo holds beats of a closed spectrum with the marker queue empty");
+
+  a_mark_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_pop == (fifo_pop && m_axis_tlast))
+  else $error("qh_bf: marker not popped with the terminator");
+
+  c_mark_full :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_full);
 
   // beam output
   a_axis_reset :

@@ -36,23 +36,29 @@ module qh_bf_out
   logic take;
 
   logic fifo_push;
-  logic mark_in;
   logic fifo_pop;
   logic [AxisOutDataWidth-1:0] data_out;
-  logic mark_out;
   logic fifo_empty;
   logic [FifoCountWidth-1:0] fifo_count;
+  logic [OutIndexWidth-1:0] write_index;
   logic [OutIndexWidth-1:0] read_index;
   logic read_first;
-  logic read_end;
 
-  // the checker compares the marker fifo with the data fifo, the logic here
-  // looks at the data fifo alone
+  logic terminator;
+  logic open_drop;
+  logic mark_push;
+  out_mark_t mark_in;
+  logic mark_pop;
+  out_mark_t mark_out;
+  logic mark_empty;
+  logic read_terminator;
+
+  // the checker looks at the full flags and the queue count, the logic here
+  // relies on admission
   // verilator lint_off UNUSEDSIGNAL
   logic data_full;
   logic mark_full;
-  logic mark_empty;
-  logic [FifoCountWidth-1:0] mark_count;
+  logic [MarkCountWidth-1:0] mark_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // an abort ends the spectrum before this cycle's beat is looked at
@@ -63,11 +69,7 @@ module qh_bf_out
   // spectrum, or as the terminator of an aborted spectrum
   assign fifo_push = hold_valid && (in_valid || hold.last || abort_admitted);
 
-  // the marker is the drop flag on a spectrum's first beat and the abort on
-  // any other beat. Tlast of a complete spectrum is rebuilt from the beat
-  // count, and an aborted spectrum has at least four beats, so its
-  // terminator is never a first beat.
-  assign mark_in = hold.first ? hold_drop : abort_admitted;
+  assign terminator = hold.last || abort_admitted;
 
   // whole-spectrum admission, the held beat counted as used
   assign start = in_valid && in_beat.first;
@@ -124,7 +126,19 @@ module qh_bf_out
     end
   end
 
-  // beam data in ram macros, the marker bit in flops below the storage line
+  // write side position and the open spectrum's drop flag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_index <= '0;
+      open_drop   <= 1'b0;
+    end else if (fifo_push) begin
+      write_index <= terminator ? '0 : write_index + 1'b1;
+      if (hold.first) begin
+        open_drop <= hold_drop;
+      end
+    end
+  end
+
   qh_fifo #(
       .Width(AxisOutDataWidth),
       .Depth(OutFifoDepth)
@@ -140,16 +154,22 @@ module qh_bf_out
       .count(fifo_count)
   );
 
+  // one entry per spectrum whose terminator is in the data fifo. An aborted
+  // spectrum has at least one channel, so its terminator is never a first
+  // beat and the entry can take the drop flag from open_drop.
+  assign mark_push = fifo_push && terminator;
+  assign mark_in   = '{drop: open_drop, last_channel: write_index[OutIndexWidth-1:PairIndexWidth]};
+
   qh_fifo #(
-      .Width(1),
-      .Depth(OutFifoDepth)
+      .Width($bits(out_mark_t)),
+      .Depth(MarkDepth)
   ) u_mark_fifo (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (fifo_push),
+      .push (mark_push),
       .wdata(mark_in),
       .full (mark_full),
-      .pop  (fifo_pop),
+      .pop  (mark_pop),
       .rdata(mark_out),
       .empty(mark_empty),
       .count(mark_count)
@@ -159,11 +179,18 @@ module qh_bf_out
   assign m_axis_tvalid = rst_n && !fifo_empty;
   assign fifo_pop = m_axis_tvalid && m_axis_tready;
   assign read_first = read_index == '0;
-  assign read_end = read_index == OutIndexWidth'(OutBeatsPerSpectrum - 1);
   assign m_axis_tdata = data_out;
-  assign m_axis_tlast = m_axis_tvalid && (read_end || (mark_out && !read_first));
-  assign m_axis_tuser[UserDrop] = m_axis_tvalid && mark_out && read_first;
-  assign m_axis_tuser[UserError] = m_axis_tvalid && mark_out && !read_first;
+
+  // with the queue empty, the reader is inside the spectrum still being written
+  assign read_terminator = !mark_empty &&
+      read_index == {mark_out.last_channel, PairIndexWidth'(PairsPerChannel - 1)};
+  assign mark_pop = fifo_pop && read_terminator;
+
+  assign m_axis_tlast = m_axis_tvalid && read_terminator;
+  assign m_axis_tuser[UserDrop] = m_axis_tvalid && read_first &&
+      (mark_empty ? open_drop : mark_out.drop);
+  assign m_axis_tuser[UserError] = m_axis_tvalid && read_terminator &&
+      mark_out.last_channel != channel_t'(NumChannels - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -22,6 +22,13 @@ package qh_bf_pkg;
   localparam int unsigned FifoCountWidth = $clog2(OutFifoDepth + 1);
   localparam int unsigned AdmitLimit = OutFifoDepth - OutBeatsPerSpectrum;
   localparam int unsigned OutIndexWidth = $clog2(OutBeatsPerSpectrum);
+  localparam int unsigned PairIndexWidth = $clog2(PairsPerChannel);
+
+  // A spectrum is admitted only with count + hold <= AdmitLimit, and every
+  // spectrum in the fifo then, except the oldest, is whole and at least one
+  // channel long. At most 129 spectra can therefore have a beat in the fifo.
+  localparam int unsigned MarkDepth = (AdmitLimit - 1) / PairsPerChannel + 2;
+  localparam int unsigned MarkCountWidth = $clog2(MarkDepth + 1);
 
   // output tuser bits
   localparam int unsigned UserDrop = 0;
@@ -55,6 +62,12 @@ package qh_bf_pkg;
     logic last;
     logic [AxisOutDataWidth-1:0] data;
   } out_beat_t;
+
+  // end of one spectrum in the fifo, and the drop flag of its first beat
+  typedef struct packed {
+    logic drop;
+    channel_t last_channel;
+  } out_mark_t;
 
   typedef enum logic [1:0] {
     SpecIdle,

@@ -159,29 +159,65 @@ once.
 Output FIFO
 -----------
 
-The output FIFO is two ``qh_fifo`` instances of ``OutFifoDepth`` (1536)
-entries in show-ahead mode, pushed and popped together. One holds the 64-bit
-beam pairs, which map onto register-file macros as the memory table of the
-architecture plans. The other holds one marker bit per beat, 1,536 bits that
-stay in flops below the 4,096-bit line. Admission and ``m_axis_tvalid`` use
-the occupancy and empty flag of the data FIFO.
+The output FIFO is a ``qh_fifo`` of ``OutFifoDepth`` (1536) entries in
+show-ahead mode that holds the 64-bit beam pairs and maps onto register-file
+macros as the memory table of the architecture plans. Admission and
+``m_axis_tvalid`` use its occupancy and empty flag.
 
-The marker is the drop flag on a spectrum's first beat and the abort on every
-other beat. TLAST of a complete spectrum is not stored, because it is always
-the 1024th beat. An aborted spectrum has at least four beats, so its
-terminator is never a first beat. The read side counts the beats popped in
-the current spectrum (``read_index``, cleared in reset and after every TLAST)
-and rebuilds the stream signals from the count and the marker.
+Beside it, a marker queue (``u_mark_fifo``, a flop ``qh_fifo``) holds one
+entry for every spectrum whose terminator is in the data FIFO. The terminator
+is the last beat of a complete spectrum or the TLAST beat of an aborted one.
+An entry is pushed with the terminator and popped when the terminator leaves
+on ``m_axis``.
+
+============= ====== ===========================================================
+field         bits   value
+============= ====== ===========================================================
+drop          8      drop flag of the spectrum's first beat
+last_channel  7:0    channel of the terminator, 255 for a complete spectrum
+============= ====== ===========================================================
+
+The write side counts the beats pushed in the current spectrum
+(``write_index``) and takes ``last_channel`` from it. A spectrum is only ever
+cut between channels, so ``last_channel`` below 255 marks an aborted spectrum
+and its terminator is the last pair of that channel. The drop flag is copied
+into ``open_drop`` when the spectrum's first beat is pushed. An aborted
+spectrum has at least four beats, so its first beat has always been pushed
+when the entry is written.
+
+While the queue is empty, every beat in the data FIFO belongs to the spectrum
+still being written, and that spectrum's drop flag is ``open_drop``. Otherwise
+the head entry describes the spectrum being read. The read side counts the
+beats popped in the current spectrum (``read_index``, cleared in reset and
+after every TLAST).
 
 ============= ================================================================
 output        value
 ============= ================================================================
 tvalid        ``rst_n`` and FIFO not empty
-tlast         tvalid, and either ``read_index`` = 1023 or the marker on a beat
-              other than the first
-tuser[0]      tvalid, the marker and ``read_index`` = 0
-tuser[1]      tvalid, the marker and ``read_index`` > 0
+tlast         tvalid, queue not empty and ``read_index`` = 4 ``last_channel``
+              + 3
+tuser[0]      tvalid, ``read_index`` = 0, and the head's drop field, or
+              ``open_drop`` while the queue is empty
+tuser[1]      tlast and ``last_channel`` < 255
 ============= ================================================================
+
+Queue depth
+~~~~~~~~~~~
+
+The queue has ``MarkDepth`` (129) entries. When the newest spectrum in the
+FIFO was admitted, ``count + hold`` was at most 512, and it included the
+oldest spectrum still present (at least one beat) and every spectrum in
+between, each whole and at least one channel (four beats) long. So
+1 + 4 (n - 2) <= 512 for n spectra, which gives n <= 129. Each of them can
+carry two marker events, the drop flag on its first beat and the error flag
+on its terminator, so at most 258 events are in flight in 129 entries of
+9 bits (1,161 flops).
+
+The bound is reached when one-channel aborted spectra are admitted at exactly
+512 while an older spectrum drains four beats between admissions. When every
+admission is separated by a refused spectrum, all 129 spectra carry the drop
+flag as well. The unit test runs that case.
 
 Events
 ------
@@ -211,8 +247,8 @@ Reset
 -----
 
 The valid bits of the pipeline, the serializer, the hold, the admission state,
-the pending drop flag, the abort delay and ``read_index`` are reset. The
-FIFO is emptied. Beat data, weights and sums are not reset. A beat presented
+the pending drop flag, the abort delay, ``write_index``, ``open_drop`` and
+``read_index`` are reset. The FIFO and the marker queue are emptied. Beat data, weights and sums are not reset. A beat presented
 in the first cycle after reset is processed normally.
 
 Assumptions
@@ -227,7 +263,8 @@ within a spectrum.
 Assertions
 ----------
 
-``qh_bf_checker`` is bound into every ``qh_bf``.
+``qh_bf_checker`` is bound into every ``qh_bf``. It also contains the cover
+point ``c_mark_full`` for a full marker queue.
 
 ========================= ==========================================================
 property                  rule
@@ -246,8 +283,19 @@ a_pair_in_spectrum        a pair other than the first arrives inside a spectrum
 a_admitted_fits           FIFO count, hold and the admitted spectrum's remaining
                           beats fit in the FIFO
 a_no_overflow             no push while full
-a_mark_lockstep           the marker FIFO is empty exactly when the data FIFO is
 a_no_underflow            no pop while empty
+a_mark_no_overflow        no marker push while the queue is full
+a_mark_no_underflow       no marker pop while the queue is empty
+a_mark_push               a marker is pushed exactly with each terminator written
+a_mark_entry              the entry's channel matches the beats written, and its
+                          drop flag that of the spectrum's first beat
+a_open_drop               ``open_drop`` takes the flag of each first beat written
+a_mark_count              queue count equals the terminators in the FIFO
+a_mark_bound              queue count at most ``MarkDepth``
+a_mark_head               the reader never passes the head entry's terminator
+a_mark_open               with the queue empty, the FIFO holds only beats of the
+                          spectrum being written
+a_mark_pop                a marker is popped exactly with each TLAST beat read
 a_write_first             a spectrum's first beat is the first written after TLAST
 a_write_tlast_channel     TLAST only on a channel's last pair
 a_write_length            the 1024th beat written carries TLAST
@@ -289,6 +337,10 @@ ready at 80%                1000 spectra at nominal rate, ready at 80% per cycle
 long stall                  ready low over five spectra, one of them aborted
 hold cases                  back-to-back spectra with 512, 511, 513 and 0 beats
                             popped and ready then low, and with gaps of 1 and 2
+marker queue at capacity    a full spectrum drains four beats at a time while
+                            129 one-channel aborted spectra are admitted at the
+                            limit, each after a refused one, then one more is
+                            refused with the queue full
 reset in traffic            reset with a part-full FIFO and a spectrum in flight
 =========================== ====================================================
 
@@ -304,9 +356,13 @@ Build and run it from the repository root:
 ======================================= ========================================
 result                                  value
 ======================================= ========================================
-cycles simulated                        about 2.1 million
+cycles simulated                        about 2.15 million
 spectra dropped at 80% ready            0 of 1000
 highest FIFO fill at 80% ready          19
 hold case, 512 popped                   admitted, FIFO filled to 1536
 hold case, 511 popped                   refused, drop flag on the next spectrum
+marker queue at capacity                129 entries (queue full), 130 refused
 ======================================= ========================================
+
+With ``MarkDepth`` reduced by one, the capacity case fails on the push while
+full assertion of the marker queue.

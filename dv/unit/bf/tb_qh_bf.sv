@@ -12,6 +12,8 @@ module tb_qh_bf;
   localparam int AdmitRoom = OutFifoDepth - OutBeatsPerSpectrum;
   localparam int HoldPopped = OutBeatsPerSpectrum - AdmitRoom;
   localparam longint AdmitLimit = longint'(AdmitRoom);
+  localparam int OutBeatsPerChannel = NumBeams / 2;
+  localparam int MarkCapacity = AdmitRoom / OutBeatsPerChannel + 1;
   localparam int HistoryLength = 64;
   localparam longint HistoryDepth = longint'(HistoryLength);
 
@@ -134,6 +136,8 @@ module tb_qh_bf;
   int seen_aborted;
   int delivered_spectra;
   int max_count;
+  int max_marks;
+  bit mark_full_seen;
   bit boundary_hit;
 
   // behavioural weight store, fixed latency
@@ -399,6 +403,8 @@ module tb_qh_bf;
 
       // white-box view of the fill level, to prove the hold case is reached
       if (int'(u_dut.u_out.fifo_count) > max_count) max_count = int'(u_dut.u_out.fifo_count);
+      if (int'(u_dut.u_out.mark_count) > max_marks) max_marks = int'(u_dut.u_out.mark_count);
+      if (u_dut.u_out.mark_full) mark_full_seen = 1'b1;
       if (u_dut.u_out.start && u_dut.u_out.hold_valid && u_dut.u_out.hold.last &&
           int'(u_dut.u_out.fifo_count) + 2 >= AdmitRoom &&
           int'(u_dut.u_out.fifo_count) + 1 <= AdmitRoom + 1) begin
@@ -577,6 +583,41 @@ module tb_qh_bf;
     drain($sformatf("hold case %0d gap %0d", popped, gap));
   endtask
 
+  // The most spectra admission lets into the fifo at once. A full spectrum
+  // drains four beats at a time while one-channel aborted spectra alternate
+  // with refused ones, so each of them carries both the drop flag and the
+  // error terminator, and every admission meets the limit exactly.
+  task automatic mark_capacity_case();
+    int refused_before;
+    ready_mode = ReadyBudget;
+    pop_budget = 0;
+    max_marks = 0;
+    mark_full_seen = 1'b0;
+    refused_before = expect_refused;
+    send_spectrum(GapNone);
+    idle(40);
+    for (int k = 0; k < MarkCapacity; k++) begin
+      send_spectrum(GapNone, BeatsPerChannel, AbortWithSos);
+      idle(30);
+      pop_budget = k == 0 ? AdmitRoom : OutBeatsPerChannel;
+      while (pop_budget > 0) idle(1);
+      idle(4);
+      send_spectrum(GapNone, BeatsPerChannel, AbortWithSos);
+      idle(30);
+    end
+    send_spectrum(GapNone, BeatsPerChannel, AbortWithSos);
+    idle(30);
+    if (max_marks != MarkCapacity || !mark_full_seen ||
+        expect_refused != refused_before + MarkCapacity + 1) begin
+      $fatal(1, "tb: capacity case held %0d spectra (full %0d) and refused %0d, expected %0d",
+             max_marks, mark_full_seen, expect_refused - refused_before, MarkCapacity + 1);
+    end
+    ready_mode = ReadyAlways;
+    idle(20);
+    send_spectrum(GapNominal);
+    drain("marker queue at capacity");
+  endtask
+
   initial begin
     void'($urandom(Seed));
     cycle = 0;
@@ -584,6 +625,8 @@ module tb_qh_bf;
     sample_mode = 0;
     pop_budget = 0;
     max_count = 0;
+    max_marks = 0;
+    mark_full_seen = 1'b0;
     delivered_spectra = 0;
     ready_mode = ReadyRandom;
     ready_percent = 50;
@@ -678,6 +721,8 @@ module tb_qh_bf;
     hold_case(HoldPopped, 1, 1'b1);
     hold_case(HoldPopped - 1, 2, 1'b0);
     hold_case(0, 0, 1'b0);
+
+    mark_capacity_case();
 
     // reset with a part-full fifo and a spectrum in flight, then a beat in
     // the first cycle out of reset
