@@ -351,10 +351,24 @@ bits  field         meaning
 ===== ============= ==========================================================
 
 ``SLOT_STATUS.USE_PROJECTED`` and ``ACTIVE_BANK`` are the values latched for
-the beamformer at a spectrum boundary. They change in the boundary cycle at
-which the beamformer switches, so a read whose sampling cycle (the cycle after
-its address handshake) comes after that boundary returns the new values, and
-an earlier read the old ones.
+the beamformer at a spectrum boundary. For a boundary accepted on ``s_axis``
+in cycle A, the sos beat reaches the beamformer in cycle A + 1 and the bits
+are latched at the end of that cycle. A read whose sampling cycle (the cycle
+after its address handshake) is A + 2 or later returns the new values, and an
+earlier read the old ones.
+
+At a boundary the two bits of a slot are updated in this order:
+
+1. a remap clears USE_PROJECTED,
+2. an applied commit of nonzero rank sets USE_PROJECTED and toggles
+   ACTIVE_BANK, and an applied rank-0 commit clears USE_PROJECTED,
+3. a stale revert clears USE_PROJECTED.
+
+ACTIVE_BANK changes only in step 2, and a discarded commit changes neither
+bit. While USE_PROJECTED is clear, ACTIVE_BANK therefore names the bank of the
+slot's last applied commit of nonzero rank (0 after reset), and the next such
+commit is written into the other bank. Both bits follow every boundary,
+including one whose spectrum the output FIFO drops.
 
 ``SLOT_RESULT`` s holds the rank, the iteration count and the kept-column mask
 of the slot's last finished solve (bit k of KEPT for column k). VALID is set by the first solve of the slot after reset.
@@ -568,6 +582,8 @@ weight-load group and the projector lock     the group waits until the projector
                                              read, and a commit already requested still applies
 remap and commit at one boundary             the remap is applied first, so the commit is
                                              discarded and counted
+stale revert and commit of one slot at one   the commit is applied and the revert after it, so
+boundary                                     ACTIVE_BANK toggles and USE_PROJECTED is clear
 export due while a record is being written   the new export is skipped and counted
 statistics record and covariance export due  the covariance record is written, the statistics
 in one cycle                                 record is skipped and counted

@@ -493,7 +493,6 @@ module qh_regs
   logic             rd2_valid;
   logic             rd2_error;
   logic      [31:0] rd2_data;
-  read_src_e        rd2_src;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -510,9 +509,13 @@ module qh_regs
     rd1_data  <= local_data;
     rd1_src   <= local_src;
     rd2_error <= rd1_error;
-    // clip count taken one cycle after its index, so it is sampled when the local counters are
-    rd2_data  <= rd1_src == SrcClip ? 32'(ingest_csr.clip_rd_count) : rd1_data;
-    rd2_src   <= rd1_src;
+    // clip count and slot status come one cycle after their index, so they
+    // are sampled in the same cycle as the local registers
+    unique case (rd1_src)
+      SrcClip: rd2_data <= 32'(ingest_csr.clip_rd_count);
+      SrcSlotStatus: rd2_data <= sched_csr.status_word;
+      default: rd2_data <= rd1_data;
+    endcase
   end
 
   // memory windows
@@ -559,10 +562,7 @@ module qh_regs
   always_comb begin
     rd_done  = rd2_valid;
     rd_error = rd2_error;
-    unique case (rd2_src)
-      SrcSlotStatus: rd_data = sched_csr.status_word;
-      default: rd_data = rd2_data;
-    endcase
+    rd_data  = rd2_data;
     if (wstore_wait && wstore_rd.rvalid) begin
       rd_done  = 1'b1;
       rd_error = 1'b0;

@@ -3,7 +3,8 @@ interface qh_revert_if;
 
   logic [NumSlots-1:0] revert;
   logic [NumSlots-1:0] use_projected;
+  logic [NumSlots-1:0] active_bank;
 
-  modport sched(output revert, input use_projected);
-  modport wstore(input revert, output use_projected);
+  modport sched(output revert, input use_projected, active_bank);
+  modport wstore(input revert, output use_projected, active_bank);
 endinterface

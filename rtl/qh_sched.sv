@@ -20,7 +20,7 @@ module qh_sched
     logic outcome_seen;
     outcome_e last_outcome;
     logic [3:0] fail_count;
-    logic reserved;
+    logic active_bank;
     logic window_short;
     logic solving;
     logic close_pending;
@@ -128,7 +128,7 @@ module qh_sched
         outcome_seen: outcome_seen[status_slot],
         last_outcome: last_outcome[status_slot],
         fail_count: fail_count[status_slot],
-        reserved: 1'b0,
+        active_bank: revert.active_bank[status_slot],
         window_short: window_short[status_slot],
         solving: busy && busy_slot == status_slot,
         close_pending: mark.close[status_slot],

@@ -20,5 +20,9 @@ bind qh_sched qh_sched_checker u_checker (
     .revert       (revert.revert),
     .busy         (busy),
     .restart      (restart),
-    .window_open  (window_open)
+    .window_open  (window_open),
+    .status_slot  (csr.status_slot),
+    .status_word  (csr.status_word),
+    .use_projected(revert.use_projected),
+    .active_bank  (revert.active_bank)
 );

@@ -23,11 +23,17 @@ module qh_sched_checker
     input logic  [NumSlots-1:0] revert,
     input logic                 busy,
     input logic                 restart,
-    input logic  [NumSlots-1:0] window_open
+    input logic  [NumSlots-1:0] window_open,
+    input slot_t                status_slot,
+    input logic  [        31:0] status_word,
+    input logic  [NumSlots-1:0] use_projected,
+    input logic  [NumSlots-1:0] active_bank
 );
 
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned DoneTimeout = 4096;
+  localparam int unsigned StatusUseProjected = 1;
+  localparam int unsigned StatusActiveBank = 7;
 
   // closes still waiting for their release
   logic [OwedWidth-1:0] owed;
@@ -90,6 +96,22 @@ module qh_sched_checker
 
   revert_with_stale :
   assert property (@(posedge clk) disable iff (!rst_n) (revert != '0) == stale);
+
+  // bank bits of the status word as latched in the cycle of its index
+  logic status_valid;
+  logic status_use;
+  logic status_bank;
+
+  always_ff @(posedge clk) begin
+    status_valid <= rst_n;
+    status_use   <= use_projected[status_slot];
+    status_bank  <= active_bank[status_slot];
+  end
+
+  status_bank_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid |-> status_word[StatusActiveBank] == status_bank &&
+      status_word[StatusUseProjected] == status_use);
 
   // marks
   for (genvar s = 0; s < NumSlots; s++) begin : g_mark

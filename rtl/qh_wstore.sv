@@ -539,6 +539,7 @@ module qh_wstore
 
   // bank bits, commit outcome and status
   assign revert.use_projected = use_projected;
+  assign revert.active_bank = active_bank;
   assign wproj.commit_done = rst_n && commit_done;
   assign wproj.commit_applied = commit_applied;
   assign csr.commit_applied = rst_n && commit_applied;

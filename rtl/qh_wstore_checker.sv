@@ -10,6 +10,9 @@ module qh_wstore_checker
     input logic     req,
     input channel_t channel,
     input beat_t    beat,
+    input slot_t    read_slot,
+    input logic     read_projected,
+    input logic     read_bank,
     input logic     rvalid,
 
     // bank bits
@@ -81,6 +84,22 @@ module qh_wstore_checker
   ) && $stable(
       active_bank
   ));
+
+  // a projected read takes the bank that the latched bits show from the next cycle
+  logic  read_was_projected;
+  slot_t read_was_slot;
+  logic  read_was_bank;
+
+  always_ff @(posedge clk) begin
+    read_was_projected <= rst_n && req && read_projected;
+    read_was_slot <= read_slot;
+    read_was_bank <= read_bank;
+  end
+
+  a_read_active_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_was_projected |->
+      use_projected[read_was_slot] && active_bank[read_was_slot] == read_was_bank);
 
   a_revert_applied :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |=> (use_projected & $past(

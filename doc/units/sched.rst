@@ -20,7 +20,8 @@ port          modport                    use
 ``close``     ``qh_close_if.sched``      window close and its release
 ``solve_req`` ``qh_solve_if.sched``      solve start, job, solver ``reading`` flag
 ``commit``    ``qh_wproj_if.monitor``    ``commit_done`` and ``commit_applied``
-``revert``    ``qh_revert_if.sched``     stale reverts, ``use_projected`` for status
+``revert``    ``qh_revert_if.sched``     stale reverts, ``use_projected`` and
+                                         ``active_bank`` for status
 ``csr``       ``qh_sched_csr_if.sched``  settings, outcomes, stale events, status
 ============= ========================== ============================================
 
@@ -148,7 +149,9 @@ interface document, section Registers, under Slot status. WINDOW_OPEN is high
 from the boundary that sets a start mark up to the boundary that sets the close
 mark. SHORT is the short flag of the open window, and between a close mark and
 the next start it holds that of the closing window. GEN and CHANNEL come from
-``slotmap`` and USE_PROJECTED from ``revert.use_projected``.
+``slotmap``. USE_PROJECTED and ACTIVE_BANK come from ``revert.use_projected``
+and ``revert.active_bank``, which are the weight store's latched bits, so the
+word shows them as they were in the cycle in which the index was presented.
 
 Reset
 -----
@@ -175,6 +178,8 @@ asserts:
 * a pending mark falls only after a hand-over that carried it, or for a start
   mark at a restart, marks rise only while enabled, and a close mark rises only
   for an open window
+* USE_PROJECTED and ACTIVE_BANK of every status word equal the latched bits of
+  its slot in the cycle before
 
 Verification
 ------------
@@ -186,7 +191,10 @@ window's start generation and snapshot counts, one outstanding close or
 back-to-back closes), the solver's read and the commit. A reference model
 written from the window definition (spectrum arithmetic with divide and modulo)
 predicts the pending marks at every capture, every outcome and solve job, the
-failure counts, the stale events and the status words. It runs these phases:
+failure counts, the stale events and the status words. The testbench also
+changes ``revert.use_projected`` and ``revert.active_bank`` at random, and
+expects each status word to show them as they were in the cycle after its
+index was driven. It runs these phases:
 
 * N_int 1024, all slots mapped: closes in order 0 to 31, all solved, with every
   window's clip count exactly at the clip limit

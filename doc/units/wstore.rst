@@ -25,7 +25,8 @@ wread       ``qh_wread_if.provider``         one weight read a cycle from qh_bf
 slotmap     ``qh_slotmap_if.monitor``        slot table, generations, remaps
 wproj       ``qh_wproj_if.wstore``           lock, quiescent reads, idle-bank
                                              writes, commit
-revert      ``qh_revert_if.wstore``          stale slots, use-projected bits
+revert      ``qh_revert_if.wstore``          stale slots, use-projected and
+                                             active-bank bits
 wload       ``qh_wload_if.wstore``           staging writes and weight-load groups
 hostrd      ``qh_hostrd_if.mem`` (17 bits)   host read window
 csr         ``qh_wstore_csr_if.wstore``      commit and group events, loaded bits
@@ -109,8 +110,9 @@ in a boundary cycle waits for the next boundary.
 ``wproj.commit_done`` pulses in the cycle after the boundary that decided the
 commit, with ``wproj.commit_applied`` high if it was applied. In the same
 cycle ``csr.commit_applied`` or ``csr.commit_discarded`` pulses.
-``revert.use_projected`` shows the bits in force and changes only in the cycle
-after a boundary.
+``revert.use_projected`` and ``revert.active_bank`` show the bits in force.
+They are the registers that the reads use, so they change only in the cycle
+after a boundary. The schedule unit places them in the slot status word.
 
 Weight loads
 ------------
@@ -232,6 +234,8 @@ Checker
 * the bank bits change only after a boundary, a pending revert leaves
   use-projected clear, and ``commit_done`` follows a boundary with a pending
   commit,
+* a projected read takes the bank that the latched bits show in the next
+  cycle, with use-projected set there,
 * a group starts only while pending and never inside its channel, staging is
   not written and ``group_req`` is not raised while ``busy``, and completion is
   followed by ``group_done``,

@@ -59,6 +59,8 @@ module tb_qh_sched;
   bit [NumSlots-1:0] table_request_map;
   channel_t table_request_channel[NumSlots];
   bit sweep_request;
+  bit [NumSlots-1:0] use_seen;
+  bit [NumSlots-1:0] bank_seen;
   bit sweep_busy;
 
   // table as driven
@@ -511,7 +513,7 @@ module tb_qh_sched;
             outcome_seen[s],
             last_outcome[s],
             4'(fail_count[s]),
-            1'b0,
+            bank_seen[s],
             open_window[s] ? window_short(
               s, '{first: window_first[s], last: boundary_count}
             ) : csr.status_word[6],
@@ -519,7 +521,7 @@ module tb_qh_sched;
             exp_close[s],
             exp_start[s],
             open_window[s],
-            revert.use_projected[s],
+            use_seen[s],
             tb_mapped[s]
           };
           if (!tb_mapped[s]) word[31:24] = csr.status_word[31:24];
@@ -532,6 +534,15 @@ module tb_qh_sched;
         sweep_slot++;
         sweep_stage++;
         if (sweep_slot == NumSlots + 2) sweep_busy = 1'b0;
+      end
+
+      // bank bits change at random, and a word shows them as they were in
+      // the cycle after its index
+      use_seen  = revert.use_projected;
+      bank_seen = revert.active_bank;
+      if (roll(10)) begin
+        revert.use_projected <= $urandom();
+        revert.active_bank   <= $urandom();
       end
     end
   end
@@ -669,6 +680,7 @@ module tb_qh_sched;
     csr.solver_cfg = solver_cfg_t'({$urandom(), $urandom()});
     csr.status_slot = '0;
     revert.use_projected = $urandom();
+    revert.active_bank = $urandom();
     wproj.commit_req = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       closing[s].delete();

@@ -824,6 +824,10 @@ module tb_qh_wstore;
           $fatal(1, "cycle %0d: slot %0d use_projected %0d, expected %0d", cycle, s,
                  revert.use_projected[s], use_m[s]);
         end
+        if (revert.active_bank[s] !== bank_m[s]) begin
+          $fatal(1, "cycle %0d: slot %0d active_bank %0d, expected %0d", cycle, s,
+                 revert.active_bank[s], bank_m[s]);
+        end
       end
       // commit outcome
       if (commit_done_due == cycle) begin
