@@ -83,7 +83,7 @@ Setup slack is the worst at WC and hold slack the worst at BC.
 ======== ======= ========== ============= ============
 unit     cells   area (um2) setup WC (ps) hold BC (ps)
 ======== ======= ========== ============= ============
-bf       189,761 29,120     +131          +9
+bf       181,292 28,192     +100          +9
 acm      128,050 52,060     +378          +8
 wstore   99,190  94,239     +387          -30
 bfp      23,491  4,358      +563          -30
@@ -116,10 +116,10 @@ multiply stage (-5 ps), and the export's skip event came straight from the
 close information (-0.6 ps). The table above is from the re-synthesized
 units.
 
-The multiplier stage of ``qh_bf`` is its worst path (``u_array.sample_re``
-to ``u_cmac.k1``, +131 ps), followed by the four-beat accumulator
-(``u_acc.acc``, +138 ps). The scaling stage is not among its ten worst
-endpoints.
+The four-beat accumulator of ``qh_bf`` is its worst path (``u_acc.acc`` to
+itself, +100 ps), followed by the multiplier stage (``u_array.sample_sum`` to
+``u_cmac.k3``, +106 ps). Neither the scaling stage nor the output marker
+queue is among its ten worst endpoints.
 
 Hold failures
 -------------
