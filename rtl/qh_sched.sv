@@ -20,7 +20,7 @@ module qh_sched
     logic outcome_seen;
     outcome_e last_outcome;
     logic [3:0] fail_count;
-    logic reserved;
+    logic active_bank;
     logic window_short;
     logic solving;
     logic close_pending;
@@ -126,7 +126,7 @@ module qh_sched
         outcome_seen: outcome_seen[slot],
         last_outcome: last_outcome[slot],
         fail_count: fail_count[slot],
-        reserved: 1'b0,
+        active_bank: revert.active_bank[slot],
         window_short: window_short[slot],
         solving: busy && busy_slot == slot,
         close_pending: mark.close[slot],
@@ -147,8 +147,8 @@ module qh_sched
     end
   end
 
-  // Take the record's copy a cycle after the capture strobe, because a host
-  // read samples the status word one cycle later than the regs counters.
+  // Take the record's copy a cycle after the capture strobe, because the
+  // latched bank bits of the new spectrum settle only at the end of that cycle.
   logic stats_capture_q;
   logic [NumSlots-1:0][31:0] status_snapshot;
   logic [31:0] spectrum_snapshot;

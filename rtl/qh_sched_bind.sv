@@ -22,5 +22,9 @@ bind qh_sched qh_sched_checker u_checker (
     .restart      (restart),
     .window_open  (window_open),
     .advance      (u_window.advance),
-    .spectrum     (spectrum)
+    .spectrum     (spectrum),
+    .status_slot  (csr.status_slot),
+    .status_word  (csr.status_word),
+    .use_projected(revert.use_projected),
+    .active_bank  (revert.active_bank)
 );
