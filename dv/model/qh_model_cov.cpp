@@ -130,6 +130,8 @@ void CovModel::apply_table() {
     if (next[slot] != slot_channel_[slot]) {
       slots_[slot].generation = (slots_[slot].generation + 1) & 0xff;
       slots_[slot].failures = 0;
+      // a remap after the window's first boundary and up to its last makes it short
+      if (slots_[slot].schedule_open) slots_[slot].schedule_short = true;
     }
   }
   active_table_ = shadow_table_;
@@ -167,11 +169,14 @@ void CovModel::set_marks() {
     SlotState& state = slots_[slot];
     if (phase == 0) {
       pending_start_ |= 1u << slot;
+      set_start_ |= 1u << slot;
       state.schedule_open = true;
+      state.schedule_short = false;
     }
     if (phase == nint_ - 1) {
       require(!(pending_close_ >> slot & 1), "close mark set while the previous one is pending");
       pending_close_ |= 1u << slot;
+      set_close_ |= 1u << slot;
       state.schedule_open = false;
       state.close_spectrum = n;
       state.close_boundary = boundary_count_ - 1;
@@ -183,6 +188,7 @@ void CovModel::boundary() {
   require(!in_spectrum_, "boundary before the previous spectrum ended");
   ++boundary_count_;
 
+  set_start_ = set_close_ = 0;
   if (commit_requested_) apply_table();
   if (enable_rise_ || (nint_change_ && enable_written_)) {
     restart_schedule();
@@ -191,6 +197,7 @@ void CovModel::boundary() {
   }
   if (running_) {
     set_marks();
+    spectrum_number_ = schedule_spectrum_;
     ++schedule_spectrum_;
   }
 

@@ -118,6 +118,19 @@ class CovModel {
   uint64_t schedule_spectrum() const { return schedule_spectrum_; }
   bool running() const { return running_; }
   unsigned nint() const { return nint_; }
+  // schedule state after the latest boundary, as the slot status shows it
+  // the model hands a half over when the spectrum after it ends, so the marks it carries are taken off
+  // here, and marks set at the latest boundary stay as the hardware keeps them
+  uint32_t pending_start() const {
+    return (pending_start_ & ~(waiting_ ? waiting_->carried_start : 0u)) | set_start_;
+  }
+  uint32_t pending_close() const {
+    return (pending_close_ & ~(waiting_ ? waiting_->carried_close : 0u)) | set_close_;
+  }
+  bool window_open(int slot) const { return slots_[slot].schedule_open; }
+  bool window_short(int slot) const { return slots_[slot].schedule_short; }
+  // number of the spectrum the latest boundary started, held while the schedule is stopped
+  uint64_t spectrum_number() const { return spectrum_number_; }
   const Counters& counters() const { return counters_; }
 
   // closes carried out so far, in order, not yet taken
@@ -157,6 +170,7 @@ class CovModel {
 
     // schedule side
     bool schedule_open = false;
+    bool schedule_short = false;
     uint64_t close_spectrum = 0;  // pending close mark
     uint64_t close_boundary = 0;
   };
@@ -177,6 +191,7 @@ class CovModel {
   bool enable_rise_ = false;
   bool running_ = false;
   uint64_t schedule_spectrum_ = 0;
+  uint64_t spectrum_number_ = 0;
   uint64_t boundary_count_ = 0;
   bool in_spectrum_ = false;
 
@@ -194,6 +209,8 @@ class CovModel {
   std::array<SlotState, kCovSlots> slots_{};
   uint32_t pending_start_ = 0;
   uint32_t pending_close_ = 0;
+  uint32_t set_start_ = 0;   // marks set at the latest boundary
+  uint32_t set_close_ = 0;
 
   Half capture_{};
   std::optional<Half> waiting_;

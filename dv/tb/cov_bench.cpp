@@ -172,6 +172,11 @@ bool CovBench::feed(StreamSource& source) {
       beats[channel * kBeatsPerChannel].channel = (channel + 1) % kChannels;
     }
   }
+  if (strays.count(pushed_)) {
+    InBeat stray;
+    stray.channel = 0;
+    source.push(stray);
+  }
   source.push(beats);
   ++pushed_;
   return true;
@@ -247,6 +252,7 @@ void CovBench::pump() {
         model_in_spectrum_ = true;
         model_aborted_ = false;
         model_index_ = event.index;
+        if (on_model_boundary) on_model_boundary(event.index);
         break;
       case Event::Kind::channel:
         if (model_in_spectrum_ && !model_aborted_) {

@@ -75,7 +75,10 @@ class CovBench {
   std::function<Vector(uint64_t spectrum, unsigned channel)> sample;
   std::map<uint64_t, std::pair<Abort, unsigned>> aborts;   // pushed spectrum -> kind, channel
   std::map<uint64_t, SourceRate> rate_at;                  // input rate from a boundary on
+  std::set<uint64_t> strays;   // pushed spectra preceded by a channel 0 beat without sos (a missing sos)
   std::function<void(uint64_t boundary)> on_boundary;
+  // after the model has taken a boundary, with its state in force for the spectrum it starts
+  std::function<void(uint64_t boundary)> on_model_boundary;
   void start(SourceRate rate, uint64_t spectra, bool poll_overruns = false);
   void stop_feeding() { spectra_to_push_ = pushed_; }
   uint64_t pushed() const { return pushed_; }

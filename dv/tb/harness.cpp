@@ -56,7 +56,9 @@ void StreamSource::clear() {
 void StreamSource::drive(Harness& harness) {
   if (feeder_ && queue_.size() < low_water_ && !feeder_(*this)) feeder_ = nullptr;
   ++phase_;
-  if (!valid_ && !paused_ && !queue_.empty()) {
+  const bool gated = !valid_ && !paused_ && !queue_.empty() && sos_gate && queue_.front().sos &&
+                     queue_.front().channel == 0 && !sos_gate(harness);
+  if (!valid_ && !paused_ && !queue_.empty() && !gated) {
     switch (rate_) {
       case SourceRate::full: valid_ = true; break;
       case SourceRate::nominal_regular: valid_ = (phase_ % 3) != 0; break;
@@ -489,6 +491,10 @@ void AxiMemory::sample(Harness& harness) {
         uint8_t byte = uint8_t(data >> (8 * n));
         write(address + n, &byte, 1);
       }
+    // records are whole 64-bit words, so a beat is either written or masked off
+    if (strobe != 0xff && strobe != 0x00)
+      fail("m_axi write beat " + std::to_string(burst.data.size()) + " of the burst at " + hex(burst.address) +
+           " with strobes " + hex(strobe) + when);
     burst.data.push_back(data);
     burst.strobes.push_back(strobe);
     bool should_be_last = burst.data.size() == burst.beats;
@@ -507,6 +513,8 @@ void AxiMemory::sample(Harness& harness) {
     WriteBurst burst = std::move(write_responses_.front());
     write_responses_.pop_front();
     bvalid_ = false;
+    auto error = write_errors_.find(burst.sequence);
+    if (error != write_errors_.end()) burst.resp = error->second;
     write_errors_.erase(burst.sequence);
     burst.response_cycle = harness.cycle();
     if (on_write) on_write(burst);
@@ -567,7 +575,11 @@ bool BeamChecker::matches(Harness& harness, const ExpectedSpectrum& expected, co
   if (commit)
     for (unsigned c = 0; c < chosen.size(); ++c) {
       const auto& versions = harness.model.versions(c);
-      switches += chosen[c] > current_[c];
+      if (chosen[c] > current_[c]) {
+        ++switches;
+        switch_log.push_back({c, current_[c], chosen[c], expected.index, last_seen_[c]});
+      }
+      last_seen_[c] = expected.index;
       for (unsigned v = chosen[c] + 1; v < versions.size(); ++v)
         if (versions[v].eligible_from <= expected.index) {
           ++kept_old;
@@ -627,6 +639,8 @@ void BeamChecker::check_pending(Harness& harness) {
     matches(harness, expected_[k], seen, &why, true);
     if (expected_[k].aborted) ++aborted_; else ++matched_;
     dropped_ += skipped;
+    for (size_t n = 0; n < k; ++n)
+      if (!expected_[n].channels.empty()) dropped_spectra.push_back(expected_[n].index);
     flagged_after_empty_ += seen.drop_flag && skipped == 0;
     for (size_t n = 0; n < k; ++n) dropped_aborted_ += expected_[n].aborted && !expected_[n].channels.empty();
     empty_aborts_ += skipped_empty;

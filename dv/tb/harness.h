@@ -46,6 +46,9 @@ class StreamSource {
   // called whenever fewer than low_water beats are queued; return false when done
   void set_feeder(std::function<bool(StreamSource&)> feeder, size_t low_water = 2048);
   void pause(bool paused);
+  // asked before an sos beat of channel 0 is offered; false holds the beat back for this cycle
+  std::function<bool(Harness&)> sos_gate;
+  const InBeat* front() const { return queue_.empty() ? nullptr : &queue_.front(); }
   void flush() { queue_.clear(); }
   size_t queued() const { return queue_.size(); }
   bool idle() const { return queue_.empty() && !feeder_; }
@@ -186,6 +189,7 @@ struct WriteBurst {
   uint64_t sequence = 0;   // order of the address among all write bursts
   uint64_t address_cycle = 0;
   uint64_t response_cycle = 0;
+  AxiResp resp = AxiResp::okay;
 };
 
 class AxiMemory {
@@ -286,6 +290,16 @@ class BeamChecker {
   uint64_t kept_old = 0;
   // spectra accepted by ingest and not yet delivered or known dropped
   size_t outstanding() const { return expected_.size(); }
+  // indices of the spectra passed over by a drop flag, in order
+  std::vector<uint64_t> dropped_spectra;
+  // a channel's first delivered spectrum on a newer weight version, and its last one on the older
+  struct VersionSwitch {
+    unsigned channel = 0;
+    unsigned from = 0, to = 0;
+    uint64_t spectrum = 0;
+    uint64_t previous = kNever;
+  };
+  std::vector<VersionSwitch> switch_log;
 
  private:
   friend class Harness;
@@ -296,6 +310,9 @@ class BeamChecker {
     expected_.clear();
     current_.fill(0);
     version_use.clear();
+    dropped_spectra.clear();
+    switch_log.clear();
+    last_seen_.fill(kNever);
     matched_ = dropped_ = aborted_ = empty_aborts_ = dropped_aborted_ = flagged_after_empty_ = switches = kept_old = 0;
   }
   bool matches(Harness& harness, const ExpectedSpectrum& expected, const OutSpectrum& seen,
@@ -303,6 +320,12 @@ class BeamChecker {
 
   std::deque<ExpectedSpectrum> expected_;
   std::array<unsigned, kChannels> current_{};
+  std::array<uint64_t, kChannels> last_seen_ = filled_never();
+  static std::array<uint64_t, kChannels> filled_never() {
+    std::array<uint64_t, kChannels> values;
+    values.fill(kNever);
+    return values;
+  }
   uint64_t matched_ = 0, dropped_ = 0, aborted_ = 0, empty_aborts_ = 0, dropped_aborted_ = 0,
            flagged_after_empty_ = 0;
 };
