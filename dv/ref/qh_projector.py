@@ -15,6 +15,14 @@ TRI_ENTRIES = 528
 SUPPRESSION_TARGET_DB = -40.0
 LOOK_GAIN_TOLERANCE_DB = 0.5
 INVARIANT_LIMIT = 2.0**-10
+# solver values from a statistics record against eigh: eigenvalues inside the reference rank to this
+# fraction, every kept lambda inside the spectrum to this fraction of the largest eigenvalue, sigma^2 to
+# this fraction of trace / (32 - d), and the rank compared only when no eigenvalue is within a factor of
+# two of the threshold
+INTERFERENCE_BOUND = 2.0**-7
+SPECTRUM_BOUND = 2.0**-12
+SIGMA_BOUND = 2.0**-13
+RANK_MARGIN = 2.0
 
 
 def tri_pairs():
@@ -238,6 +246,63 @@ def reference_only(args):
     return 0
 
 
+def check_lambdas(args):
+    _, real, imag = read_record(args.record)
+    r = hermitian(real, imag)
+    mu = np.sort(np.linalg.eigvalsh(r))[::-1]
+    trace = float(np.trace(r).real)
+    d = args.columns
+    result = int(args.result, 0)
+    rank, kept = result & 7, (result >> 16) & 0xF
+    bits = np.array([int(v, 0) for v in args.values.split(",")], dtype="<u4")
+    values = bits.view("<f4").astype(float)
+    lam, sigma2 = values[:4], values[4]
+    kept_columns = [k for k in range(4) if kept >> k & 1]
+
+    noise = max((trace - mu[:d].sum()) / (32 - d), 0.0)
+    threshold = args.alpha * noise
+    reference_rank = sum(1 for k in range(d) if mu[k] > 0 and mu[k] > threshold)
+    clear = all(not (threshold / RANK_MARGIN <= mu[k] <= threshold * RANK_MARGIN) for k in range(d))
+    print(f"eigh: top {np.array2string(mu[:d], precision=6)}, smallest {mu[-1]:.6g}, trace {trace:.6g}, "
+          f"noise {noise:.6g}, reference rank {reference_rank}{'' if clear else ' (near the threshold)'}")
+    print(f"record: rank {rank}, kept {kept:#x}, lambdas {np.array2string(lam, precision=6)}, sigma^2 {sigma2:.6g}")
+    ok = True
+
+    if clear and rank != reference_rank:
+        print(f"  FAIL rank {rank}, eigh gives {reference_rank}")
+        ok = False
+    top = sorted((lam[k] for k in kept_columns), reverse=True)
+    if clear and len(top) < reference_rank:
+        print(f"  FAIL {len(top)} kept columns for a reference rank of {reference_rank}")
+        ok = False
+    for i in range(min(reference_rank, len(top))):
+        error = abs(top[i] - mu[i]) / mu[i]
+        print(f"  lambda {i}: {top[i]:.6g} against {mu[i]:.6g}, relative error {error:.2e} "
+              f"(bound {INTERFERENCE_BOUND:.2e})")
+        if error > INTERFERENCE_BOUND:
+            print("  FAIL interference eigenvalue outside the bound")
+            ok = False
+    low, high = mu[-1] - SPECTRUM_BOUND * mu[0], mu[0] * (1 + INTERFERENCE_BOUND)
+    for k in kept_columns:
+        if not low <= lam[k] <= high:
+            print(f"  FAIL lambda {k} = {lam[k]:.6g} outside the spectrum [{low:.6g}, {high:.6g}]")
+            ok = False
+
+    tolerance = SIGMA_BOUND * trace / (32 - d)
+    own = max((trace - sum(lam[k] for k in kept_columns)) / (32 - d), 0.0)
+    floor = (trace - mu[:len(kept_columns)].sum()) / (32 - d) - tolerance
+    print(f"  sigma^2 {sigma2:.6g}, from the record's own lambdas {own:.6g}, eigh floor {floor:.6g}, "
+          f"tolerance {tolerance:.3g}")
+    if abs(sigma2 - own) > tolerance:
+        print("  FAIL sigma^2 does not follow from the trace and the kept lambdas")
+        ok = False
+    if sigma2 < floor:
+        print("  FAIL sigma^2 below what any orthonormal kept columns allow")
+        ok = False
+    print(f"  lambdas: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
 def write_triangle(args):
     samples = np.fromfile(args.samples, dtype=np.int8).reshape(-1, args.channels, 32, 2)
     picked = samples[args.first:args.first + args.count, args.channel]
@@ -272,6 +337,14 @@ def main():
     ref.add_argument("--columns", type=int, default=4)
     ref.add_argument("--alpha", type=float, default=4.0)
     ref.set_defaults(run=reference_only)
+
+    eig = sub.add_parser("lambdas", help="solver values of a statistics record against numpy eigh")
+    eig.add_argument("--record", required=True, help="covariance the window captured, in export record format")
+    eig.add_argument("--columns", type=int, default=4)
+    eig.add_argument("--alpha", type=float, default=4.0)
+    eig.add_argument("--result", required=True, help="SLOT_RESULT word")
+    eig.add_argument("--values", required=True, help="lambda 0 to 3 and sigma^2 as binary32 words, comma separated")
+    eig.set_defaults(run=check_lambdas)
 
     tri = sub.add_parser("triangle", help="exact integer window sums of one channel")
     tri.add_argument("--samples", required=True)

@@ -87,6 +87,32 @@ def run(folder, stem, extra):
     return subprocess.run(command + extra).returncode
 
 
+def solver_words(values):
+    # binary32 with the low six fraction bits clear, as an 18-bit mantissa widens
+    bits = np.asarray(values, dtype="<f4").view("<u4") & np.uint32(0xFFFFFFC0)
+    return [f"{int(b):#x}" for b in bits]
+
+
+def lambdas_case(folder, stem, columns, alpha, damage):
+    # statistics record values made from eigh itself, then damaged: lambda 0 moved 5 % or the rank off by one
+    _, real, imag = ref.read_record(os.path.join(folder, stem + ".record"))
+    r = ref.hermitian(real, imag)
+    mu = np.sort(np.linalg.eigvalsh(r))[::-1][:columns]
+    trace = float(np.trace(r).real)
+    sigma2 = (trace - mu.sum()) / (32 - columns)
+    rank = int(sum(1 for m in mu if m > alpha * sigma2))
+    if damage == "lambda":
+        mu[0] *= 1.05
+        sigma2 = (trace - mu.sum()) / (32 - columns)
+    if damage == "rank":
+        rank += 1
+    result = (1 << 31) | (((1 << columns) - 1) << 16) | (8 << 8) | rank
+    command = [sys.executable, os.path.join(HERE, "qh_projector.py"), "lambdas", "--record",
+               os.path.join(folder, stem + ".record"), "--columns", str(columns), "--alpha", str(alpha),
+               "--result", hex(result), "--values", ",".join(solver_words(list(mu) + [0.0] * (4 - columns) + [sigma2]))]
+    return subprocess.run(command).returncode
+
+
 def main():
     folder = sys.argv[1] if len(sys.argv) > 1 else "selftest"
     generator = os.path.join(HERE, "..", "scenarios", "qh_scenarios.py")
@@ -103,6 +129,12 @@ def main():
         verdict = "as expected" if code == expect else "UNEXPECTED"
         print(f"{stem}: exit {code}, expected {expect}, {verdict}\n")
         failures += code != expect
+    for stem in ("inr25_1024_small", "four_4096_full"):
+        for damage, expect in (("", 0), ("lambda", 1), ("rank", 1)):
+            code = lambdas_case(folder, stem, 4, 4.0, damage)
+            verdict = "as expected" if code == expect else "UNEXPECTED"
+            print(f"{stem} lambdas {damage or 'exact'}: exit {code}, expected {expect}, {verdict}\n")
+            failures += code != expect
     print("qh_ref_selftest:", "PASS" if not failures else f"FAIL ({failures})")
     sys.exit(1 if failures else 0)
 
