@@ -12,3 +12,6 @@ dv/tb/tests_review.cpp
 dv/model/qh_model_beam.cpp
 dv/model/qh_model_cov.cpp
 dv/tb/tests_regs.cpp
+dv/tb/stats_bench.cpp
+dv/tb/tests_stats.cpp
+dv/model/qh_model_stats.cpp

@@ -1,0 +1,917 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "Vqh_top.h"
+#include "stats_bench.h"
+
+using namespace qh;
+
+namespace {
+
+constexpr uint64_t kStatsBase = 0x7000000;
+constexpr uint64_t kExportBase = 0x4000000;
+constexpr uint64_t kRingBase = 0x10000;
+constexpr uint64_t kWeightBase = 0x100000;
+constexpr unsigned kGap = 64;
+constexpr unsigned kClipChannel = 5;
+
+std::string num(uint64_t value) { return std::to_string(value); }
+
+// every sos waits kGap idle cycles, so output, abort and export events settle before each boundary
+void gap_before_sos(Harness& h, unsigned gap = kGap) {
+  h.source.sos_gate = [gap](Harness& harness) { return harness.cycle() > harness.source.last_accept_cycle() + gap; };
+}
+
+// two full-scale parts a spectrum on an unmapped channel keep the clip counters moving
+Vector clip_vector(uint64_t spectrum) {
+  Vector x;
+  for (unsigned i = 0; i < kInputs; ++i)
+    x[i] = {int((spectrum * 37 + i * 11) % 201) - 100, int((spectrum * 53 + i * 7) % 201) - 100};
+  x[spectrum % kInputs].re = 127;
+  x[(spectrum * 5 + 3) % kInputs].im = -128;
+  return x;
+}
+
+struct SolverSettings {
+  unsigned columns = 4;
+  unsigned max_iter = 8;
+  double alpha = 4.0;
+  double collapse = 1.0 / 4096;
+};
+
+// alpha as unsigned 8.8 and collapse as a 0.16 fraction, as the solver tests program them
+void program_solver(Harness& h, const SolverSettings& settings) {
+  h.axil.write(QH_SOLVER_COLUMNS, settings.columns);
+  h.axil.write(QH_SOLVER_MAX_ITER, settings.max_iter);
+  h.axil.write(QH_SOLVER_ALPHA, uint32_t(std::lround(settings.alpha * 256.0)) & QH_SOLVER_ALPHA_VALUE_MASK);
+  h.axil.write(QH_SOLVER_TOLERANCE, 0);
+  h.axil.write(QH_SOLVER_COLLAPSE, uint32_t(std::lround(settings.collapse * 65536.0)) & QH_SOLVER_COLLAPSE_VALUE_MASK);
+}
+
+struct Nulled {
+  unsigned slot;
+  unsigned channel;
+  std::string scenario;
+};
+
+// one scenario per nulled channel, indexed by schedule spectrum, and its quiescent set
+class Scenarios {
+ public:
+  Scenarios(Harness& h, const std::vector<Nulled>& nulled, uint64_t spectra) : nulled_(nulled) {
+    const std::string folder = scenario_dir();
+    for (size_t n = 0; n < nulled.size(); ++n) {
+      const std::string stem = h.options().test + "_" + num(h.seed()) + "_" + nulled[n].scenario;
+      run_python("dv/scenarios/qh_scenarios.py",
+                 nulled[n].scenario + " --seed " + num((40 + n) * 1000 + h.seed()) + " --nint 1024 --windows 1" +
+                     " --weights full --extra " + num(spectra > 1024 ? spectra - 1024 + 8 : 8) + " --out " + folder +
+                     " --name " + stem);
+      samples_.emplace_back();
+      samples_.back().load(folder + "/" + stem + ".samples", 1);
+      std::ifstream in(folder + "/" + stem + ".weights", std::ios::binary);
+      std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+      if (bytes.size() != kWeightSetBytes) fail(stem + ".weights is not one weight set");
+      weights_.push_back(WeightSet::from_host(bytes.data()));
+    }
+  }
+
+  Vector sample(uint64_t spectrum, unsigned channel) const {
+    for (size_t n = 0; n < nulled_.size(); ++n)
+      if (nulled_[n].channel == channel)
+        return spectrum < samples_[n].spectra ? samples_[n].vector(unsigned(spectrum), 0) : Vector{};
+    return channel == kClipChannel ? clip_vector(spectrum) : Vector{};
+  }
+
+  const WeightSet& weights(size_t n) const { return weights_.at(n); }
+
+ private:
+  std::vector<Nulled> nulled_;
+  std::vector<SampleFile> samples_;
+  std::vector<WeightSet> weights_;
+};
+
+// quiescent sets through the ring; each group lands before the ring drains
+void load_sets(Harness& h, StatsBench& stats, const std::vector<std::pair<unsigned, WeightSet>>& sets) {
+  h.ring.setup(kRingBase, 16, kWeightBase);
+  h.ring.enable(true);
+  const uint64_t start = h.cycle();
+  for (const auto& [channel, set] : sets) h.ring.load(channel, set);
+  require(h.ring.wait_drained(40000 + 4000 * sets.size()), "weight ring did not drain");
+  for (size_t n = 0; n < sets.size(); ++n) stats.extra.count(start, h.cycle(), qh_model::cnt_weight_groups);
+}
+
+WeightSet read_bank(Harness& h, unsigned bank, unsigned slot) {
+  WeightSet set;
+  for (unsigned beam = 0; beam < kBeams; ++beam)
+    for (unsigned i = 0; i < kInputs; ++i) {
+      const uint32_t word = h.axil.read(QH_PROJECTED_BASE + 4 * (bank * 8192 + slot * 256 + beam * 32 + i));
+      set.w[beam][i] = {sign_extend(word & 0xfff, 12), sign_extend((word >> 16) & 0xfff, 12)};
+    }
+  set.shift = h.axil.read(QH_BANK_SHIFT_BASE + 4 * (bank * 32 + slot));
+  return set;
+}
+
+// the held output against the projected bank: the first spectrum on it is where the commit applied
+struct Switch {
+  uint64_t spectrum = 0;
+  uint64_t previous = kNever;
+};
+
+std::map<unsigned, Switch> check_held_output(Harness& h, const std::vector<std::pair<unsigned, unsigned>>& channel_slot,
+                                             const std::vector<unsigned>& banks, uint64_t eligible_from) {
+  std::map<unsigned, unsigned> version;
+  for (size_t n = 0; n < channel_slot.size(); ++n) {
+    const auto [channel, slot] = channel_slot[n];
+    version[channel] = h.model.add_version(channel, read_bank(h, banks[n], slot), eligible_from);
+  }
+  h.sink.check = true;
+  h.checker.check_pending(h);
+  h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, " + num(h.checker.dropped()) + " dropped");
+  std::map<unsigned, Switch> switches;
+  for (const auto& entry : h.checker.switch_log) {
+    auto it = version.find(entry.channel);
+    if (it != version.end() && entry.to == it->second) switches[entry.channel] = {entry.spectrum, entry.previous};
+  }
+  return switches;
+}
+
+}  // namespace
+
+namespace {
+
+// register reads issued round the list whenever the read channel is free, for the model to judge
+class ReadProbe {
+ public:
+  ReadProbe(Harness& h, StatsBench& stats, std::vector<uint32_t> addresses, unsigned interval)
+      : h_(h), stats_(stats), addresses_(std::move(addresses)), interval_(interval) {
+    index_ = h.monitors.size();
+    h.monitors.push_back([this](Harness& harness) { sample(harness); });
+  }
+  ~ReadProbe() { h_.monitors[index_] = [](Harness&) {}; }
+  bool running = false;
+
+ private:
+  void sample(Harness& harness) {
+    Vqh_top& top = harness.top();
+    if (open_ && top.s_axil_arvalid && top.s_axil_arready) stats_.register_reads.back().handshake = harness.cycle();
+    if (open_ && top.s_axil_rvalid && top.s_axil_rready) {
+      stats_.register_reads.back().value = top.s_axil_rdata;
+      open_ = false;
+    }
+    if (running && !open_ && !harness.axil.read_busy() && harness.cycle() >= next_) {
+      const uint32_t address = addresses_[position_++ % addresses_.size()];
+      harness.axil.start_read(address);
+      stats_.register_reads.push_back({address, 0, 0});
+      open_ = true;
+      next_ = harness.cycle() + interval_ + harness.rng()() % interval_;
+    }
+  }
+  Harness& h_;
+  StatsBench& stats_;
+  std::vector<uint32_t> addresses_;
+  unsigned interval_;
+  size_t index_ = 0;
+  size_t position_ = 0;
+  uint64_t next_ = 0;
+  bool open_ = false;
+};
+
+// three solved slots, every framing error kind, drops, clips and a write error; with records, one every
+// fourth spectrum, and without, ordinary register reads in their place
+void traffic_run(Harness& h, bool records) {
+  const std::vector<Nulled> nulled = {{0, 77, "inr25"}, {1, 140, "near_pair"}, {2, 200, "four"}};
+  const uint64_t spectra = 1024 + 2 * 32 + 44;
+  Scenarios scenarios(h, nulled, spectra);
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  if (records) stats.program_base();
+  bench.sample = [&scenarios](uint64_t spectrum, unsigned channel) { return scenarios.sample(spectrum, channel); };
+
+  std::vector<std::pair<unsigned, WeightSet>> sets;
+  for (size_t n = 0; n < nulled.size(); ++n) sets.push_back({nulled[n].channel, scenarios.weights(n)});
+  load_sets(h, stats, sets);
+  const SolverSettings settings;
+  program_solver(h, settings);
+  bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+  bench.export_setup(kExportBase, 0x7, 1);
+  for (const Nulled& n : nulled) bench.map(n.channel, n.slot);
+  bench.commit_table();
+  bench.enable(true);
+
+  // the counters the design had before the statistics writer, every clip counter and five slots
+  std::vector<uint32_t> probed;
+  for (uint32_t address = QH_CNT_FIRST; address <= QH_CNT_LAST; address += 4) probed.push_back(address);
+  for (unsigned i = 0; i < kInputs; ++i) probed.push_back(QH_CLIP_COUNT(i));
+  for (unsigned slot : {0u, 1u, 2u, 3u, 31u}) probed.push_back(QH_SLOT_STATUS(slot));
+  ReadProbe probe(h, stats, probed, 40);
+
+  // damage and backpressure away from the closes, and the output held from the first close on
+  bench.aborts[100] = {Abort::early_sos, 200};
+  bench.aborts[150] = {Abort::channel_error, 100};
+  bench.strays.insert(200);
+  bench.on_boundary = [&h](uint64_t boundary) {
+    if (boundary == 300) h.sink.stall(true);
+    if (boundary == 306) h.sink.stall(false);
+    if (boundary == 402) h.memory.inject_write_error(3);
+    if (boundary == 1024) h.sink.check = false;
+  };
+  gap_before_sos(h);
+  bench.start(SourceRate::nominal_regular, spectra);
+
+  // counted from boundary 3, so records fall two spectra away from the closes at multiples of 32
+  if (!bench.wait_boundaries(3, 20000)) fail("stream did not start");
+  h.step(300);
+  if (records) stats.write_period(4);
+  probe.running = !records;
+  bench.finish(20000);
+  probe.running = false;
+  h.wait([&h] { return !h.axil.read_busy(); }, 100);
+  const RecordSummary exports = bench.check_records(true);
+  if (exports.complete != 3) fail(num(exports.complete) + " covariance records, expected 3");
+
+  // commits where the output switched to the read-back bank
+  std::vector<std::pair<unsigned, unsigned>> channels;
+  for (const Nulled& n : nulled) channels.push_back({n.channel, n.slot});
+  const auto switches = check_held_output(h, channels, {1, 1, 1}, 1024);
+  for (const Nulled& n : nulled) {
+    auto it = switches.find(n.channel);
+    if (it == switches.end()) fail("channel " + num(n.channel) + " never switched to projected bank 1");
+    if (it->second.previous + 1 != it->second.spectrum)
+      fail("commit of slot " + num(n.slot) + " not pinned: spectra " + num(it->second.previous) + " to " +
+           num(it->second.spectrum) + " missing at the output");
+    h.log("slot " + num(n.slot) + " on projected weights from spectrum " + num(it->second.spectrum));
+    stats.commit(n.slot, it->second.spectrum);
+  }
+  if (h.checker.dropped() == 0) fail("no spectrum dropped, the case was not exercised");
+
+  if (!records) {
+    const unsigned pinned = stats.check_register_reads();
+    if (pinned < 2000) fail("only " + num(pinned) + " register reads pinned by the model");
+    return;
+  }
+  stats.columns = settings.columns;
+  stats.alpha = settings.alpha;
+  const StatsCheck summary = stats.check(true);
+  if (summary.records < 200) fail("only " + num(summary.records) + " records checked");
+  for (const Nulled& n : nulled) stats.check_eigen(n.slot);
+  stats.check_reads();
+  const uint32_t done = h.axil.read(QH_CNT_STATS_DONE), skipped = h.axil.read(QH_CNT_STATS_SKIPPED);
+  if (done != summary.records || skipped != 0)
+    fail("CNT_STATS_DONE " + num(done) + " and CNT_STATS_SKIPPED " + num(skipped) + ", expected " +
+         num(summary.records) + " and 0");
+}
+
+}  // namespace
+
+QH_TEST(stats_record_traffic, 2800000) { traffic_run(h, true); }
+
+// the same run with register reads in place of records, which checks the model on the design as it stands
+QH_TEST(stats_model_reads, 2800000) { traffic_run(h, false); }
+
+// every slot unmapped, so each close comes alone at a fixed point after its hand-over; the statistics
+// boundary is swept across it, one slot at a time
+QH_TEST(stats_export_collisions, 1200000) {
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  bench.export_setup(kExportBase, 0xffffffff, 1);
+  stats.write_period(32);
+
+  // schedule spectrum 0 at boundary 30, so records fall due at 31 + 32 j, one after each hand-over
+  constexpr uint64_t kStart = 30;
+  constexpr uint64_t kRounds = 2;
+  const uint64_t first_close = kStart + 1023, last_close = kStart + 1023 + 32 * (32 * kRounds - 1);
+  const uint64_t spectra = last_close + 8;
+  for (uint64_t index = 0; index < spectra; ++index)
+    if (index < first_close || index > last_close || (index - first_close) % 32 != 0)
+      bench.aborts[index] = {Abort::early_sos, 1};
+
+  // slot 1 calibrates with its boundary long after the export, round 1 steps two cycles at a time around
+  // its header address, and round 2 one at a time around the switch that round 1 found
+  std::map<uint64_t, uint64_t> offset;   // hand-over boundary -> cycles to the early sos after it
+  uint64_t calibration = 0;
+  std::optional<int64_t> switch_offset;
+  auto handover = [&](uint64_t k) { return first_close + 32 * k + 1; };
+  auto cov_written = [&](uint64_t k) {
+    const uint64_t at = stats.boundary_cycle(handover(k));
+    for (const CovSeen& record : stats.cov_records)
+      if (record.slot == k % 32 && record.header_cycle >= at && record.header_cycle < at + 4000) return true;
+    return false;
+  };
+  auto plan = [&](uint64_t k) -> uint64_t {
+    if (k < 2) return 2000;
+    if (k < 32) {
+      if (!calibration) {
+        const uint64_t at = stats.boundary_cycle(handover(1));
+        for (const CovSeen& record : stats.cov_records)
+          if (record.slot == 1 && record.header_cycle >= at && !calibration) calibration = record.header_cycle - at;
+        if (!calibration) fail("slot 1 calibration export not seen");
+        h.log("slot 1 export header " + num(calibration) + " cycles after its hand-over");
+      }
+      return uint64_t(std::max<int64_t>(4, int64_t(calibration) - 44)) + 2 * (k - 2);
+    }
+    if (!switch_offset) {
+      for (uint64_t j = 2; j < 32 && !switch_offset; ++j)
+        if (cov_written(j)) switch_offset = int64_t(offset.at(handover(j)));
+      if (!switch_offset) fail("round 1 found no offset at which the covariance record wins");
+      h.log("round 1: covariance record first written " + num(uint64_t(*switch_offset)) + " cycles after the hand-over");
+    }
+    return uint64_t(std::max<int64_t>(4, *switch_offset - 16 + int64_t(k - 32)));
+  };
+  h.source.sos_gate = [&](Harness& harness) {
+    const uint64_t next = stats.boundaries();
+    if (next >= first_close + 2 && (next - first_close - 2) % 32 == 0) {
+      const uint64_t k = (next - first_close - 2) / 32;
+      if (k < 32 * kRounds) {
+        if (!offset.count(handover(k))) offset[handover(k)] = plan(k);
+        return harness.cycle() >= stats.boundary_cycle(handover(k)) + offset[handover(k)];
+      }
+    }
+    return harness.cycle() > harness.source.last_accept_cycle() + kGap;
+  };
+
+  // enabled inside spectrum 29, so the restart comes at boundary 30
+  bench.start(SourceRate::full, spectra);
+  if (!bench.wait_boundaries(kStart, 200000)) fail("stream stalled before the enable");
+  bench.enable(true);
+  if (stats.boundaries() != kStart) fail("enable written after boundary " + num(stats.boundaries() - 1));
+  bench.finish(4000);
+
+  // period 1: a record due while another is on the bus is skipped, then period 0 stops them
+  h.axil.write(QH_EXPORT_ENABLE, 0);
+  stats.write_period(1);
+  const uint64_t tail_first = stats.boundaries();
+  const std::vector<uint64_t> tail_gaps = {300, 40, 600, 600, 600};
+  h.source.sos_gate = [&](Harness& harness) {
+    const size_t n = stats.boundaries() - tail_first;
+    const uint64_t gap = n < tail_gaps.size() ? tail_gaps[n] : kGap;
+    return harness.cycle() > harness.source.last_accept_cycle() + gap;
+  };
+  auto push_short = [&h](unsigned count) {
+    for (unsigned n = 0; n < count; ++n)
+      for (unsigned b = 0; b < kBeatsPerChannel; ++b) {
+        InBeat beat;
+        beat.sos = b == 0;
+        h.source.push(beat);
+      }
+    if (!h.wait([&h] { return h.source.queued() == 0; }, 20000)) fail("short spectra not taken");
+  };
+  push_short(unsigned(tail_gaps.size()));
+  h.step(1000);
+  stats.write_period(0);
+  push_short(3);
+  h.step(2000);
+
+  // every swept close gives exactly one of the two records, with one switch along the offsets
+  stats.associate();
+  const std::vector<uint64_t> dues = stats.due();
+  std::set<uint64_t> stats_written;
+  for (const StatsSeen& record : stats.records)
+    if (record.finished) stats_written.insert(dues.at(size_t(record.due)));
+  std::multimap<uint64_t, bool> winners;   // offset -> statistics record won
+  unsigned stats_wins = 0, cov_wins = 0;
+  for (uint64_t k = 0; k < 32 * kRounds; ++k) {
+    const uint64_t index = handover(k);
+    const bool stats_record = stats_written.count(index + 1) > 0, cov_record = cov_written(k);
+    if (k < 2) {
+      if (!stats_record || !cov_record) fail("calibration slot " + num(k) + " lost a record");
+      continue;
+    }
+    if (stats_record == cov_record)
+      fail("slot " + num(k % 32) + " with the boundary " + num(offset.at(index)) + " cycles after the hand-over: " +
+           (stats_record ? "both records written" : "neither record written"));
+    winners.insert({offset.at(index), stats_record});
+    if (stats_record) {
+      ++stats_wins;
+      const uint64_t at = stats.boundary_cycle(index + 1);
+      stats.cov_skip(at + 1, at + kPassSlack);
+    } else {
+      ++cov_wins;
+      stats.expected_skips.insert(index + 1);
+    }
+  }
+  bool seen_cov = false;
+  std::string line;
+  for (const auto& [at, won] : winners) {
+    line += " " + num(at) + (won ? "s" : "c");
+    if (won && seen_cov) fail("statistics record won at offset " + num(at) + " after a covariance win:" + line);
+    seen_cov |= !won;
+  }
+  for (auto it = winners.begin(); it != winners.end(); ++it)
+    if (std::next(it) != winners.end() && std::next(it)->first == it->first && std::next(it)->second != it->second)
+      fail("different winners at offset " + num(it->first) + ":" + line);
+  h.log("offsets and winners (s statistics, c covariance):" + line);
+  if (!stats_wins || !cov_wins) fail("the sweep did not reach both sides of the collision");
+
+  stats.expected_skips.insert(tail_first + 1);
+  const StatsCheck summary = stats.check(false);
+  const RecordSummary exports = bench.check_records(true);
+  if (exports.unmatched_due != stats_wins)
+    fail(num(exports.unmatched_due) + " covariance exports missing, " + num(stats_wins) + " lost to a statistics record");
+  const uint32_t stats_skipped = h.axil.read(QH_CNT_STATS_SKIPPED), stats_done = h.axil.read(QH_CNT_STATS_DONE);
+  const uint32_t export_skipped = h.axil.read(QH_CNT_EXPORT_SKIPPED), export_done = h.axil.read(QH_CNT_EXPORT_DONE);
+  h.log("CNT_STATS_DONE " + num(stats_done) + " CNT_STATS_SKIPPED " + num(stats_skipped) + " CNT_EXPORT_DONE " +
+        num(export_done) + " CNT_EXPORT_SKIPPED " + num(export_skipped));
+  if (stats_done != summary.records || stats_skipped != summary.skipped)
+    fail("statistics counters differ from the records: " + num(summary.records) + " written, " + num(summary.skipped) +
+         " skipped");
+  if (export_done != exports.complete + exports.truncated || export_skipped != exports.unmatched_due)
+    fail("covariance export counters differ from the records: " + num(exports.complete) + " written, " +
+         num(exports.unmatched_due) + " skipped");
+  for (uint64_t n = 0; n < tail_gaps.size(); ++n)
+    if (stats_written.count(tail_first + n) != (n != 1))
+      fail("tail boundary " + num(n) + (n == 1 ? " wrote a record while one was on the bus" : " wrote no record"));
+  for (uint64_t index : stats_written)
+    if (index >= tail_first + tail_gaps.size()) fail("record written at boundary " + num(index) + " after STATS_PERIOD 0");
+}
+
+namespace {
+
+// a stream with clips on one channel and a gap before every sos, nothing mapped and the schedule off
+void plain_stream(Harness& h, CovBench& bench) {
+  bench.sample = [](uint64_t spectrum, unsigned channel) {
+    return channel == kClipChannel ? clip_vector(spectrum) : Vector{};
+  };
+  gap_before_sos(h);
+}
+
+}  // namespace
+
+// a record whose first address waits past AW_TIMEOUT goes out masked and is skipped; one inside it is written
+QH_TEST(stats_aw_timeout, 700000) {
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  plain_stream(h, bench);
+  stats.allow_timeouts = true;
+  h.axil.write(QH_AW_TIMEOUT, 64);
+
+  // awready held from the due boundary: 40 cycles is inside the timeout, 200 and 3000 past it
+  const std::map<uint64_t, uint64_t> holds = {{15, 40}, {23, 200}, {31, 3000}};
+  bench.on_boundary = [&](uint64_t boundary) {
+    auto hold = holds.find(boundary);
+    if (hold != holds.end()) h.memory.hold_awready(hold->second);
+  };
+  stats.write_period(8);
+  bench.start(SourceRate::full, 50);
+  bench.finish(4000);
+
+  const StatsCheck summary = stats.check(true);
+  stats.associate();
+  const std::vector<uint64_t> dues = stats.due();
+  for (const StatsSeen& record : stats.records) {
+    const uint64_t boundary = dues.at(size_t(record.due));
+    const bool late = boundary == 23 || boundary == 31;
+    if (record.masked != late)
+      fail("record due at boundary " + num(boundary) + (late ? " was not masked" : " was masked"));
+    if (record.masked && record.bursts != 1)
+      fail("masked record at boundary " + num(boundary) + " sent " + num(record.bursts) + " bursts");
+  }
+  if (summary.timeouts != 2 || summary.records != dues.size() - 2)
+    fail(num(summary.timeouts) + " masked and " + num(summary.records) + " written records of " + num(dues.size()));
+  stats.check_counter_reads();
+}
+
+// the period counts from the cycle its write takes effect, and a boundary in that cycle is the first of
+// the new count
+QH_TEST(stats_period_change, 900000) {
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  plain_stream(h, bench);
+
+  // the write response latency, so that a write can be placed against a boundary
+  uint64_t rise = 0, start = 0;
+  {
+    stats.watch_period_write(0);
+    start = h.cycle();
+    h.axil.start_write(QH_STATS_PERIOD, 0, WriteOrder::together);
+    while (h.axil.write_busy()) h.step();
+    rise = stats.last_effect() + 1;
+  }
+  const uint64_t latency = rise - start;
+  h.log("STATS_PERIOD write: response " + num(latency) + " cycles after the handshake");
+
+  // a write started from the sos gate, with the boundary held to the cycle the write takes effect in plus delta
+  struct Placement {
+    uint64_t boundary;
+    unsigned period;
+    int delta;
+    uint64_t planned = 0;
+    bool started = false;
+  };
+  std::vector<Placement> placements;
+  h.source.sos_gate = [&](Harness& harness) {
+    if (harness.cycle() <= harness.source.last_accept_cycle() + kGap) return false;
+    for (Placement& place : placements)
+      if (stats.boundaries() == place.boundary) {
+        if (!place.started) {
+          if (harness.axil.write_busy()) return false;
+          stats.watch_period_write(place.period);
+          harness.axil.start_write(QH_STATS_PERIOD, place.period, WriteOrder::together);
+          place.started = true;
+          place.planned = harness.cycle() + latency - 1 + place.delta;
+        }
+        return harness.cycle() >= place.planned;
+      }
+    return true;
+  };
+
+  // no record out of reset, then period 4 from boundary 10: due at 13, 17, 21 and 25
+  bench.start(SourceRate::full, 60);
+  if (!bench.wait_boundaries(10, 200000)) fail("stream stalled");
+  h.step(200);
+  stats.write_period(4);
+
+  // 25 is due under period 4: period 3 taking effect in its own cycle makes it the first of the new count,
+  // so the next records are at 27 and 30; period 5 taking effect one cycle after 33 leaves 33 due under
+  // period 3 and starts the new count at 34, due at 38 and 43
+  placements.push_back({25, 3, 0});
+  placements.push_back({33, 5, -1});
+  if (!bench.wait_boundaries(44, 400000)) fail("stream stalled");
+  for (const Placement& place : placements)
+    if (stats.boundary_cycle(place.boundary) != place.planned)
+      fail("boundary " + num(place.boundary) + " at cycle " + num(stats.boundary_cycle(place.boundary)) + ", planned " +
+           num(place.planned));
+
+  // period 0 while the record of boundary 48 is on the bus: it is finished, and no record follows
+  if (!bench.wait_boundaries(49, 200000)) fail("stream stalled");
+  h.step(30);
+  stats.write_period(0);
+  bench.finish(4000);
+
+  const StatsCheck summary = stats.check(true);
+  const std::vector<uint64_t> dues = stats.due();
+  const std::vector<uint64_t> want = {13, 17, 21, 27, 30, 33, 38, 43, 48};
+  std::string seen;
+  for (uint64_t index : dues) seen += " " + num(index);
+  if (dues != want) fail("due boundaries" + seen + " differ from the planned 13 17 21 27 30 33 38 43 48");
+  if (summary.records != want.size()) fail(num(summary.records) + " records written, expected " + num(want.size()));
+  stats.check_counter_reads();
+}
+
+// a reset while a record is on the bus abandons it, every port takes a transfer in the first cycle after,
+// and the next record starts again at sequence 0
+QH_TEST(stats_reset_mid_record, 700000) {
+  constexpr uint64_t kOtherBase = 0x7100000;
+  uint64_t bursts_at_reset = 0;
+  {
+    CovBench bench(h);
+    StatsBench stats(h, bench, kStatsBase);
+    stats.program_base();
+    plain_stream(h, bench);
+    stats.write_period(3);
+    bench.start(SourceRate::full, 12);
+    if (!bench.wait_boundaries(9, 200000)) fail("stream stalled");
+
+    // the third record slowed by write stalls, reset once three of its bursts have gone
+    h.memory.set_stalls(AxiStalls{0, 0, 0.6, 0, 0});
+    const uint64_t before = h.memory.write_bursts();
+    if (!h.wait([&] { return h.memory.write_bursts() >= before + 3; }, 4000)) fail("third record did not start");
+    h.step(7);
+    if (stats.records.size() != 3 || stats.records.back().finished) fail("no record on the bus at the reset");
+    bursts_at_reset = h.memory.write_bursts();
+    h.reset_asserted(true);
+    h.step(3);
+  }
+  h.source.set_feeder(nullptr);
+  h.source.flush();
+  h.source.sos_gate = nullptr;
+  h.memory.set_stalls(AxiStalls{});
+
+  // AR, AW and W in the first cycle after reset
+  uint64_t ar = 0, aw = 0, w = 0;
+  const uint64_t first = h.cycle();
+  h.monitors.push_back([&](Harness& harness) {
+    Vqh_top& top = harness.top();
+    if (top.s_axil_arvalid && top.s_axil_arready && !ar) ar = harness.cycle();
+    if (top.s_axil_awvalid && top.s_axil_awready && !aw) aw = harness.cycle();
+    if (top.s_axil_wvalid && top.s_axil_wready && !w) w = harness.cycle();
+  });
+  h.reset_asserted(false);
+  h.axil.start_read(QH_STATS_PERIOD);
+  h.axil.start_write(QH_STATS_BASE_LO, uint32_t(kOtherBase), WriteOrder::together);
+  h.wait([&] { return !h.axil.read_busy() && !h.axil.write_busy(); }, 100);
+  h.monitors.pop_back();
+  if (ar != first || aw != first || w != first)
+    fail("AR at " + num(ar) + ", AW at " + num(aw) + ", W at " + num(w) + ", first cycle after reset " + num(first));
+  if (h.axil.last_read_data() != 0 || h.axil.last_read_resp() != AxiResp::okay)
+    fail("STATS_PERIOD reads " + num(h.axil.last_read_data()) + " in the first cycle after reset");
+  if (h.axil.last_write_resp() != AxiResp::okay) fail("STATS_BASE_LO write in the first cycle after reset not OKAY");
+  if (h.axil.read(QH_STATS_BASE_LO) != uint32_t(kOtherBase)) fail("first-cycle STATS_BASE_LO write was lost");
+  for (uint32_t address : {QH_STATS_BASE_HI, QH_CNT_STATS_DONE, QH_CNT_STATS_SKIPPED, QH_CNT_WRITE_ERRORS})
+    if (h.axil.read(address) != 0) fail("register " + num(address) + " not cleared by the reset");
+
+  // nothing more of the abandoned record, none while the period is 0, then records from sequence 0
+  CovBench bench(h);
+  StatsBench stats(h, bench, kOtherBase);
+  stats.program_base();
+  plain_stream(h, bench);
+  bench.start(SourceRate::full, 16);
+  if (!bench.wait_boundaries(6, 200000)) fail("stream stalled after the reset");
+  if (h.memory.write_bursts() != bursts_at_reset) fail("write bursts after the reset with STATS_PERIOD at 0");
+  h.step(100);
+  stats.write_period(2);
+  bench.finish(4000);
+  const StatsCheck summary = stats.check(true);
+  if (summary.records < 4) fail("only " + num(summary.records) + " records after the reset");
+  stats.check_counter_reads();
+}
+
+// neither a read nor a record clears a counter: records and reads stay on the model's running totals
+QH_TEST(stats_counters_kept, 900000) {
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  plain_stream(h, bench);
+  bench.aborts[5] = {Abort::early_sos, 60};
+  bench.aborts[9] = {Abort::channel_error, 130};
+  bench.strays.insert(13);
+  bench.strays.insert(17);
+  stats.write_period(2);
+  bench.start(SourceRate::nominal_regular, 24);
+
+  // every counter read twice in the middle of spectra 11 and 19
+  for (uint64_t boundary : {11u, 19u}) {
+    if (!bench.wait_boundaries(boundary + 1, 200000)) fail("stream stalled");
+    h.step(300);
+    for (int pass = 0; pass < 2; ++pass) {
+      for (int c = 0; c < qh_model::kStatsCounters; ++c) h.axil.read(QH_CNT_FIRST + 4 * c);
+      for (unsigned i = 0; i < kInputs; ++i) h.axil.read(QH_CLIP_COUNT(i));
+    }
+  }
+  bench.finish(4000);
+  const StatsCheck summary = stats.check(true);
+  if (summary.records < 10) fail("only " + num(summary.records) + " records");
+  stats.check_counter_reads();
+  stats.check_counter_reads();
+}
+
+namespace {
+
+// SLOT_STATUS reads with the cycle each one samples
+struct StatusRead {
+  unsigned slot = 0;
+  uint64_t sample = 0;
+  uint32_t word = 0;
+};
+
+class StatusReads {
+ public:
+  explicit StatusReads(Harness& h) : h_(h) {
+    index_ = h.monitors.size();
+    h.monitors.push_back([this](Harness& harness) { sample(harness); });
+  }
+  ~StatusReads() { h_.monitors[index_] = [](Harness&) {}; }
+
+  // a read whose address handshake is in the cycle this is called from the sos gate or a monitor plus one
+  void start(unsigned slot) {
+    h_.axil.start_read(QH_SLOT_STATUS(slot));
+    pending_.push_back(slot);
+  }
+  std::vector<StatusRead> reads;
+
+ private:
+  void sample(Harness& harness) {
+    Vqh_top& top = harness.top();
+    if (top.s_axil_arvalid && top.s_axil_arready && !pending_.empty()) {
+      reads.push_back({pending_.front(), harness.cycle() + 1, 0});
+      pending_.pop_front();
+      open_ = reads.size() - 1;
+    }
+    if (open_ && top.s_axil_rvalid && top.s_axil_rready) {
+      reads[*open_].word = top.s_axil_rdata;
+      open_.reset();
+    }
+  }
+  Harness& h_;
+  size_t index_ = 0;
+  std::deque<unsigned> pending_;
+  std::optional<size_t> open_;
+};
+
+unsigned bank_bits(uint32_t word) {
+  return (word & QH_SLOT_STATUS_USE_PROJECTED_MASK ? 1u : 0u) | (word & QH_SLOT_STATUS_ACTIVE_BANK_MASK ? 2u : 0u);
+}
+
+// the boundary at which a slot's bits went from `from` to `to`, found from reads on either side of it
+uint64_t flip_boundary(const StatusReads& reads, const StatsBench& stats, unsigned slot, unsigned from, unsigned to,
+                       uint64_t after, uint64_t before) {
+  uint64_t last_old = 0, first_new = kNever;
+  for (const StatusRead& read : reads.reads) {
+    if (read.slot != slot || read.sample < after || read.sample > before) continue;
+    const unsigned bits = bank_bits(read.word);
+    if (bits == from && first_new == kNever) last_old = read.sample;
+    else if (bits == to && first_new == kNever) first_new = read.sample;
+    else if (bits != to)
+      fail("slot " + num(slot) + " read sampled at cycle " + num(read.sample) + ": " +
+           qh_model::describe_slot_status(read.word));
+  }
+  if (!last_old || first_new == kNever) fail("slot " + num(slot) + " bits not seen on both sides of their change");
+  std::vector<uint64_t> inside;
+  for (uint64_t b = 0; b < stats.boundaries(); ++b)
+    if (stats.boundary_cycle(b) >= last_old && stats.boundary_cycle(b) < first_new) inside.push_back(b);
+  if (inside.size() != 1)
+    fail("slot " + num(slot) + " bits changed between samples " + num(last_old) + " and " + num(first_new) + ", across " +
+         num(inside.size()) + " boundaries");
+  return inside[0];
+}
+
+}  // namespace
+
+// ACTIVE_BANK and USE_PROJECTED change in the boundary cycle at which the output switches: a commit inside
+// a run of dropped spectra (slot 0), one with every spectrum delivered (slot 1), and a slot-table rewrite
+// that moves both and discards slot 2's commit in flight
+QH_TEST(stats_active_bank, 2800000) {
+  const std::vector<Nulled> nulled = {{0, 77, "inr25"}, {1, 140, "inr25"}, {2, 200, "inr25"}};
+  constexpr uint64_t kRewrite = 1092;
+  const uint64_t spectra = kRewrite + 30;
+  Scenarios scenarios(h, nulled, spectra);
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  StatusReads reads(h);
+  bench.sample = [&scenarios](uint64_t spectrum, unsigned channel) { return scenarios.sample(spectrum, channel); };
+
+  std::vector<std::pair<unsigned, WeightSet>> sets;
+  for (size_t n = 0; n < nulled.size(); ++n) sets.push_back({nulled[n].channel, scenarios.weights(n)});
+  load_sets(h, stats, sets);
+  program_solver(h, SolverSettings{});
+  bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+  for (const Nulled& n : nulled) bench.map(n.channel, n.slot);
+  bench.commit_table();
+  bench.enable(true);
+  stats.write_period(1);
+
+  // slot 0 is read at its boundary cycle and five cycles after, slot 1 and the rewrite four cycles before
+  // and one after
+  enum class Pattern { none, at_and_after, before_and_next };
+  auto pattern = [&](uint64_t boundary) -> std::pair<Pattern, unsigned> {
+    if (boundary > 1024 && boundary <= 1058) return {Pattern::at_and_after, 0};
+    if (boundary > 1058 && boundary <= 1090) return {Pattern::before_and_next, 1};
+    if (boundary == kRewrite) return {Pattern::before_and_next, 0};
+    return {Pattern::none, 0};
+  };
+  uint64_t planned = kNever, planned_for = kNever, second_at = kNever;
+  unsigned second_slot = 0;
+  h.source.sos_gate = [&](Harness& harness) {
+    if (harness.cycle() <= harness.source.last_accept_cycle() + kGap) return false;
+    const uint64_t next = stats.boundaries();
+    const auto [kind, slot] = pattern(next);
+    if (kind == Pattern::none) return true;
+    if (planned_for != next) {
+      if (harness.axil.read_busy()) return false;
+      reads.start(slot);
+      planned_for = next;
+      planned = harness.cycle() + (kind == Pattern::at_and_after ? 1 : 5);
+      second_slot = slot;
+    }
+    if (harness.cycle() < planned) return false;
+    if (kind == Pattern::before_and_next) {
+      reads.start(second_slot);
+    } else {
+      second_at = harness.cycle() + 3;
+    }
+    return true;
+  };
+  h.monitors.push_back([&](Harness& harness) {
+    if (harness.cycle() == second_at) {
+      if (harness.axil.read_busy()) fail("second status read could not start at cycle " + num(second_at));
+      reads.start(second_slot);
+    }
+  });
+
+  // ready low over slot 0's commit, output held from the first close
+  bench.on_boundary = [&h](uint64_t boundary) {
+    if (boundary == 1030) h.sink.stall(true);
+    if (boundary == 1052) h.sink.stall(false);
+    if (boundary == 1024) h.sink.check = false;
+  };
+  bench.start(SourceRate::nominal_regular, spectra);
+
+  // the rewrite lands at boundary 1092, after slot 2's close and before its commit
+  if (!bench.wait_boundaries(kRewrite, 3000000)) fail("stream stalled before the rewrite");
+  h.step(200);
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK)) fail("slot 2's solve is not in flight at the rewrite");
+  bench.unmap(77);
+  bench.unmap(140);
+  bench.unmap(200);
+  bench.map(140, 0);
+  bench.map(77, 1);
+  bench.commit_table();
+  bench.finish(20000);
+  h.monitors.back() = [](Harness&) {};
+  reads.start(1);
+  if (!h.wait([&h] { return !h.axil.read_busy(); }, 100)) fail("status read not answered");
+
+  // commit boundaries from the reads, each a single boundary between an old and a new sample
+  const uint64_t commit0 = flip_boundary(reads, stats, 0, 0, 3, 0, stats.boundary_cycle(kRewrite) - 1);
+  const uint64_t commit1 = flip_boundary(reads, stats, 1, 0, 3, 0, stats.boundary_cycle(kRewrite) - 1);
+  const uint64_t rewrite0 = flip_boundary(reads, stats, 0, 3, 2, stats.boundary_cycle(commit0) + 1, kNever);
+  h.log("bits changed at boundaries " + num(commit0) + " (slot 0), " + num(commit1) + " (slot 1), " + num(rewrite0) +
+        " (rewrite)");
+  if (rewrite0 != kRewrite) fail("slot 0 left projected weights at boundary " + num(rewrite0));
+  bool at_rewrite = false;
+  for (const StatusRead& read : reads.reads)
+    if (read.slot == 1 && read.sample > stats.boundary_cycle(kRewrite)) {
+      if (bank_bits(read.word) != 2) fail("slot 1 after the rewrite: " + qh_model::describe_slot_status(read.word));
+      at_rewrite = true;
+    }
+  if (!at_rewrite) fail("slot 1 not read after the rewrite");
+
+  // the output: each channel on the projected bank from exactly its commit, and on quiescent weights again
+  // from the rewrite; channel 200 never leaves them
+  const std::pair<unsigned, uint64_t> moves[] = {{77, commit0}, {140, commit1}};
+  for (size_t n = 0; n < 2; ++n) {
+    const unsigned channel = moves[n].first;
+    const unsigned version = h.model.add_version(channel, read_bank(h, 1, unsigned(n)), moves[n].second);
+    h.model.require_version(channel, version, moves[n].second);
+    const unsigned back = h.model.add_version(channel, scenarios.weights(n), kRewrite);
+    h.model.require_version(channel, back, kRewrite);
+  }
+  h.sink.check = true;
+  h.checker.check_pending(h);
+  std::string dropped_list;
+  for (uint64_t index : h.checker.dropped_spectra) dropped_list += " " + num(index);
+  h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, dropped" + dropped_list);
+  const std::set<uint64_t> lost(h.checker.dropped_spectra.begin(), h.checker.dropped_spectra.end());
+  if (!lost.count(commit0)) fail("slot 0's commit boundary " + num(commit0) + " was not a dropped spectrum");
+  if (lost.count(commit1) || lost.count(commit1 - 1)) fail("spectra around slot 1's commit were dropped");
+
+  stats.commit(0, commit0);
+  stats.commit(1, commit1);
+  stats.discard(2);
+  stats.check(true);
+  if (h.axil.read(QH_CNT_COMMITS_DISCARDED) != 1 || h.axil.read(QH_CNT_COMMITS_APPLIED) != 2)
+    fail("expected two commits applied and slot 2's discarded");
+  const uint32_t status2 = h.axil.read(QH_SLOT_STATUS(2));
+  if (bank_bits(status2) != 0) fail("slot 2 after its discarded commit: " + qh_model::describe_slot_status(status2));
+}
+
+// the record layout, the status word and the solver float rule on hand-worked values
+QH_TEST(stats_model_layout, 1000) {
+  using namespace qh_model;
+  StatsRecord record;
+  record.sequence = 0xbeef;
+  record.spectrum = 0x12345678;
+  for (int c = 0; c < kStatsCounters; ++c) record.counters[c] = 0x1000 + uint32_t(c);
+  for (int i = 0; i < kStatsInputs; ++i) record.clips[i] = 0x2000 + uint32_t(i);
+  for (int s = 0; s < kStatsSlots; ++s) {
+    record.slot_status[s] = 0x3000 + uint32_t(s);
+    record.solves[s].result = 0x80000000u | uint32_t(s);
+    for (int k = 0; k < kStatsValues; ++k) record.solves[s].values[k] = 0x40000000u + uint32_t(64 * (8 * s + k));
+  }
+  record.status_sequence = 0xbeef;
+  const auto beats = record.pack();
+  require(beats[0] == 0x123456780001beefull, "header beat");
+  require(beats[1] == 0x0000100100001000ull && beats[13] == 0x0000000000001018ull, "counter beats");
+  require(beats[14] == 0x0000200100002000ull && beats[29] == 0x0000201f0000201eull, "clip beats");
+  require(beats[30] == 0x8000000000003000ull && beats[31] == 0x4000004040000000ull, "slot 0 beats");
+  require(beats[157] == (0x40000000ull + 64 * (8 * 31 + 4)), "slot 31 sigma^2 beat");
+  require(beats[158] == 0xbeef000000000001ull, "status beat");
+
+  StatsRecord back;
+  require(StatsRecord::unpack(beats.data(), &back), "reserved bits reported in a packed record");
+  require(back.pack() == beats, "unpack does not invert pack");
+  for (int beat : {0, 13, 61, 158}) {
+    auto damaged = beats;
+    damaged[beat] ^= beat == 0 ? 0x80000000ull : beat == 158 ? 0x2ull : 0x8000000000000000ull;
+    require(!StatsRecord::unpack(damaged.data(), &back), "reserved bit in beat " + std::to_string(beat) + " not seen");
+  }
+
+  SlotStatus slot;
+  slot.mapped = true;
+  slot.use_projected = true;
+  slot.active_bank = 1;
+  slot.fail_count = 20;
+  slot.last_outcome = 4;
+  slot.outcome_seen = true;
+  slot.generation = 0x1a5;
+  slot.channel = 200;
+  require(slot.word() == 0xc8a5cf83u, "status word " + std::to_string(slot.word()));
+  slot.mapped = false;
+  require(slot_status_defined_bits(slot.word()) == 0x00ffffffu, "channel defined while unmapped");
+
+  std::string why;
+  require(solver_float_exact(0, &why) && solver_float_exact(0x47c35000u, &why), "exact floats refused");
+  require(!solver_float_exact(0x47c35001u, &why) && !solver_float_exact(0x7f800000u, &why) &&
+              !solver_float_exact(0x00000040u, &why),
+          "inexact, infinite or subnormal float accepted");
+
+  StatsTimeline timeline;
+  timeline.count(10, 10, cnt_spectra_sent);
+  timeline.count(20, 30, cnt_spectra_sent);
+  StatsState low, high;
+  std::vector<std::string> loose;
+  timeline.at(25, &low, &high, &loose);
+  require(low.counters[cnt_spectra_sent] == 1 && high.counters[cnt_spectra_sent] == 2 && loose.size() == 1,
+          "timeline bounds inside an event window");
+  timeline.at(30, &low, &high, nullptr);
+  require(low.counters[cnt_spectra_sent] == 2, "event at its latest cycle not included");
+}
