@@ -101,10 +101,8 @@ void final_checks(CovBench& bench, const RecordSummary& summary) {
         " truncated, " + std::to_string(summary.abandoned) + " abandoned, " + std::to_string(summary.due) +
         " due in the model");
   bench.check_outcome_counters();
-  // whether a truncated record also counts as done is left open by the specification
-  const uint32_t done = h.axil.read(QH_CNT_EXPORT_DONE);
-  if (done != summary.complete && done != summary.complete + summary.truncated)
-    fail("CNT_EXPORT_DONE reads " + std::to_string(done) + ", expected " + std::to_string(summary.complete));
+  // a truncated record counts as done as well as truncated
+  expect(h, QH_CNT_EXPORT_DONE, summary.complete + summary.truncated, "CNT_EXPORT_DONE");
   expect(h, QH_CNT_EXPORT_TRUNCATED, summary.truncated, "CNT_EXPORT_TRUNCATED");
   expect(h, QH_CNT_EXPORT_SKIPPED, summary.unmatched_due, "CNT_EXPORT_SKIPPED");
   expect(h, QH_CNT_WRITE_ERRORS, 0, "CNT_WRITE_ERRORS");

@@ -10,6 +10,7 @@
 #include "Vqh_top.h"
 #include "harness.h"
 #include "qh_regs.h"
+#include "stats_bench.h"
 
 using namespace qh;
 
@@ -213,6 +214,9 @@ std::vector<Reg> register_map() {
       {"EXPORT_ENABLE", QH_EXPORT_ENABLE, Access::rw, 0, QH_EXPORT_ENABLE_SLOTS_MASK},
       {"EXPORT_PERIOD", QH_EXPORT_PERIOD, Access::rw, 0, QH_EXPORT_PERIOD_VALUE_MASK},
       {"AW_TIMEOUT", QH_AW_TIMEOUT, Access::rw, QH_AW_TIMEOUT_RESET, QH_AW_TIMEOUT_VALUE_MASK},
+      {"STATS_BASE_LO", QH_STATS_BASE_LO, Access::rw, 0, QH_STATS_BASE_LO_ADDR_MASK},
+      {"STATS_BASE_HI", QH_STATS_BASE_HI, Access::rw, 0, QH_STATS_BASE_HI_ADDR_MASK},
+      {"STATS_PERIOD", QH_STATS_PERIOD, Access::rw, 0, QH_STATS_PERIOD_VALUE_MASK},
   };
   for (unsigned i = 0; i < kInputs; ++i) map.push_back({"CLIP_COUNT" + num(i), QH_CLIP_COUNT(i), Access::wc, 0, ~0u});
   const char* counters[] = {"CNT_FRAME_EARLY_SOS", "CNT_FRAME_MISSING_SOS", "CNT_FRAME_CHANNEL", "CNT_ACM_OVERRUN",
@@ -220,7 +224,8 @@ std::vector<Reg> register_map() {
                             "CNT_COMMITS_DISCARDED", "CNT_OUTCOME_SOLVED", "CNT_OUTCOME_UNMAPPED", "CNT_OUTCOME_SHORT",
                             "CNT_OUTCOME_CLIPPED", "CNT_OUTCOME_OVERRUN", "CNT_SATURATIONS", "CNT_EXPORT_DONE",
                             "CNT_EXPORT_SKIPPED", "CNT_EXPORT_TRUNCATED", "CNT_WRITE_ERRORS", "CNT_RING_ERRORS",
-                            "CNT_WEIGHT_GROUPS", "CNT_SOLVES_DONE", "CNT_STALE_EVENTS"};
+                            "CNT_WEIGHT_GROUPS", "CNT_SOLVES_DONE", "CNT_STALE_EVENTS", "CNT_STATS_DONE",
+                            "CNT_STATS_SKIPPED"};
   for (unsigned n = 0; n < sizeof counters / sizeof counters[0]; ++n)
     map.push_back({counters[n], QH_CNT_FIRST + 4 * n, Access::wc, 0, ~0u});
   for (unsigned s = 0; s < kSlots; ++s) map.push_back({"SLOT_STATUS" + num(s), QH_SLOT_STATUS(s), Access::ro, 0, ~0u});
@@ -399,7 +404,9 @@ QH_TEST(regs_map, 400000) {
   // the ring and the schedule stay off so that nothing moves while the holes are written
   for (const Reg& reg : map) {
     if (reg.access != Access::rw) continue;
-    const bool hold = reg.address == QH_CONTROL || reg.address == QH_RING_CONTROL || reg.address == QH_RING_TAIL;
+    // STATS_PERIOD stays 0 too, because a record written later would raise a counter after its clear
+    const bool hold = reg.address == QH_CONTROL || reg.address == QH_RING_CONTROL || reg.address == QH_RING_TAIL ||
+                      reg.address == QH_STATS_PERIOD;
     h.axil.write(reg.address, hold ? 0 : legal_value(h, reg));
   }
   for (const Reg& reg : map) before.push_back(h.axil.read(reg.address));
