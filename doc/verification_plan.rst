@@ -38,7 +38,8 @@ AXI4 memory       sparse byte memory on ``m_axi``. Random stalls on every channe
                   error responses on chosen read addresses or write bursts. Checks
                   that addresses and write data are held until accepted, bursts of at
                   most 16 beats of 8 bytes that never cross 4 KB, INCR bursts, WLAST
-                  on exactly the last beat, ID 0 on reads and ID 1 on writes.
+                  on exactly the last beat, write strobes all on or all off in a
+                  beat, ID 0 on reads and ID 1 on writes.
 irq monitor       level and rising edges of ``irq``.
 reset             holds ``rst_n`` low with all inputs idle, checks that every valid
                   and ready output is low from the second reset cycle on, and records
@@ -300,7 +301,7 @@ to 6 million cycles. The others take about 1.2 to 3.2 million.
      - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
      - short
    * - cov_export_stall
-     - write data ready 3% of cycles over slot 0's close gives a truncated record, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete
+     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete
      - short
    * - cov_remap_short
      - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact
@@ -470,7 +471,7 @@ does not fall) and by no later one.
        a write. Read-back of every RW register through its field masks,
        including unlisted bits. SLVERR with no effect and zero read data for
        RO writes, illegal ``N_INT`` (below 1024, above 16384, not a multiple of
-       32) and ``SOLVER_COLUMNS`` (0, 5 to 7) values, all 873 unused words of
+       32) and ``SOLVER_COLUMNS`` (0, 5 to 7) values, all 868 unused words of
        the register page (every register compared before and after), random
        addresses outside the page and the windows, the gap from 0x90500 to
        0x9FFFF, and writes to every memory window (the loaded words unchanged).
@@ -546,6 +547,173 @@ Where the documents leave a choice, these tests assume the following.
   close also raises ``STALE``.
 * The word read from a memory window of a store that was never written is not
   checked, only its OKAY response.
+
+Statistics records and active bank
+----------------------------------
+
+The statistics model (``dv/model/qh_model_stats.h``) packs and unpacks the
+159-beat record and keeps the register state that a record copies as a list
+of changes. Each change carries the first and the last cycle in which it can
+reach its register, because the interface document gives a cycle count for
+some events only. The state at a boundary is taken twice, once with the
+changes certain by then and once with those possible by then, and a field
+whose two values differ is left open. A strict test fails on an open field
+unless the change is the solver's (a solve finishing, or a discarded commit,
+whose cycle depends on the solver's run time).
+
+=========================================== ================================== ===================================
+change                                      reaches its register               taken from
+=========================================== ================================== ===================================
+framing error, clipped sample               2 cycles after its beat            the accepted beats
+spectrum sent, aborted, dropped             1 to 64 cycles after its last      the accepted beats and the output
+                                            beat, aborting beat or channel 0   check's dropped spectra
+                                            beat 3
+close outcome, ``LAST_OUTCOME``,            1 to 1,400 cycles after the        the covariance model's closes
+``FAIL_COUNT`` raised, ``SOLVING`` set      hand-over that carries the close
+marks, ``WINDOW_OPEN``, ``SHORT``,          in the boundary cycle              the covariance model after each
+``MAPPED``, ``GEN``, ``CHANNEL``,                                              boundary
+``SPECTRUM``, and a remap clearing
+``USE_PROJECTED`` and ``FAIL_COUNT``
+commit: ``USE_PROJECTED``, ``ACTIVE_BANK``  in the boundary cycle              the first output spectrum on the
+                                                                               read-back bank
+commit: ``CNT_COMMITS_APPLIED``,            1 to 64 cycles after the boundary  as above
+``FAIL_COUNT`` and ``SOLVING`` cleared
+solve finished: ``CNT_SOLVES_DONE``,        from the hand-over to the commit   the solved closes
+``SLOT_RESULT``, lambdas, sigma^2           boundary
+record done, write error                    1 to 64 cycles after the last      the AXI4 memory
+                                            write response
+statistics record skipped                   from the due boundary, or from a   the due boundaries and the masked
+                                            masked header's address, to 64     header bursts
+                                            cycles after
+=========================================== ================================== ===================================
+
+A record is due at every ``STATS_PERIOD``-th boundary counted from the cycle
+in which the write takes effect, taken as the cycle before ``s_axil_bvalid``
+rises. The bench (``dv/tb/stats_bench.h``) assembles records from the bursts
+at ``STATS_BASE`` and matches each to the latest due boundary before its
+header address, or a masked header to the earliest one left. It checks
+bursts of 16 beats in order with the last of 15, every strobe on, a masked
+header burst with no burst after it, and no record of either kind starting
+on the write channel before the previous one's last response. SEQUENCE must
+count the records started since reset. A stimulus for a strict test holds
+every sos beat until 64 cycles after the previous accepted beat, so that the
+output events of a spectrum settle before the next boundary.
+
+Solver fields are held to rules rather than values. Without VALID the slot's
+result and values are zero. With it, KEPT lies within ``SOLVER_COLUMNS``,
+RANK is at most the number of kept columns, a column not kept reads 0.0,
+every value is a binary32 with its low six fraction bits clear and is neither
+infinite nor subnormal, and RANK equals the number of kept lambdas above
+alpha sigma^2 unless one lies within 2^-10 of that threshold. A slot's values
+change only when one of its solves finishes, in the same record as
+``CNT_SOLVES_DONE``, and the last record's ``SLOT_RESULT`` equals the one read
+over AXI4-Lite after the run. ``qh_projector.py lambdas`` compares a record
+with ``numpy.linalg.eigh`` of the window's exact sums from the covariance
+model.
+
+============================================ =====================================
+check against eigh                           bound
+============================================ =====================================
+RANK, under the same rule with the           equal, unless an eigenvalue lies
+programmed columns and alpha                 within a factor of 2 of the threshold
+kept lambdas within the reference rank,      2^-7 of the eigenvalue
+in descending order
+every kept lambda                            between the smallest eigenvalue less
+                                             2^-12 of the largest, and the largest
+                                             plus 2^-7
+sigma^2 against (trace - sum of the kept     2^-13 of trace / (32 - d)
+lambdas) / (32 - d) from the record
+sigma^2 against the least that orthonormal   the same tolerance
+kept columns allow (Ky Fan)
+============================================ =====================================
+
+``qh_ref_selftest.py`` also feeds the check values made from eigh, which must
+pass, and the same values with lambda 0 moved by 5% or the rank raised by one,
+which must fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - stats_model_layout
+     - The record layout, the status word, the reserved bits and the solver
+       float rule on hand-worked values, and the bounds of the change list.
+   * - stats_model_reads
+     - The run of ``stats_record_traffic`` without records, with about 30,000
+       reads of every counter that existed before the statistics writer,
+       every clip counter and five slot status words, each against the model
+       at its handshake cycle. It checks the model on the design as it stands.
+   * - stats_record_traffic
+     - Slots 0 to 2 on channels 77, 140 and 200 with the inr25, near_pair and
+       four scenarios at the nominal rate, every framing error kind, clips on
+       channel 5, output ready low for six spectra, a write error on a record
+       burst and covariance export of the three slots. A record every fourth
+       spectrum, two spectra away from every close, about 280 records in all,
+       each compared field by field and strict. Each slot's lambdas against
+       eigh, ``SLOT_RESULT`` against the last record, and the statistics
+       counters at the end.
+   * - stats_export_collisions
+     - Every slot unmapped and exported, and every spectrum aborted after
+       channel 0 except the one that carries each close, so that every close
+       comes alone at a fixed point after its hand-over. The early sos after
+       the hand-over is due for a record and is placed from 4 cycles on, in
+       steps of two and then of one cycle around the point where the
+       covariance record starts to win. Every close gives exactly one of the
+       two records, with one switch along the offsets. Then ``STATS_PERIOD`` 1
+       with a boundary 40 cycles after a due one (skipped while the record is
+       on the bus), and ``STATS_PERIOD`` 0 (no record).
+   * - stats_aw_timeout
+     - ``AW_TIMEOUT`` 64 and ``awready`` held for 40, 200 and 3,000 cycles
+       from three due boundaries. The first record is written, the other two
+       send their header burst with strobes off and a correct WLAST and no
+       further burst, use up a sequence number and are counted as skipped.
+   * - stats_period_change
+     - No record out of reset, period 4, then period 3 taking effect in the
+       cycle of a boundary that period 4 makes due (no record there, the next
+       two boundaries later), and period 5 taking effect one cycle after a
+       boundary that period 3 makes due (a record there, the new count from the
+       next one). Period 0 while a record is on the bus finishes that record.
+   * - stats_reset_mid_record
+     - Reset after three bursts of a record with write stalls. AR, AW and W
+       taken in the first cycle after reset, ``STATS_PERIOD`` and the
+       statistics counters at zero, no write burst until a period is written,
+       and records from sequence 0 after that.
+   * - stats_counters_kept
+     - Every counter and clip counter read twice in two spectra, between
+       records every second spectrum. Records and the final reads, taken
+       twice, must equal the model's running totals.
+   * - stats_active_bank
+     - Slots 0 to 2 with the inr25 scenario. ``SLOT_STATUS`` of slot 0 is read
+       sampling at each boundary cycle and five cycles after, and of slot 1
+       four cycles before and one after, so that each commit is pinned to one
+       boundary from both sides. Output ready is low over slot 0's commit,
+       which falls in a dropped spectrum, while every spectrum around slot 1's
+       is delivered. The output must switch to the read-back bank at exactly
+       the commit boundary. At boundary 1092 the table swaps the channels of
+       slots 0 and 1 and unmaps slot 2 while slot 2's solve is in flight:
+       ``USE_PROJECTED`` falls at that boundary and ``ACTIVE_BANK`` stays, both
+       channels are back on quiescent weights from it, and slot 2's commit is
+       discarded with its bank unchanged. A record at every boundary.
+
+Where the documents leave a choice, these tests assume the following.
+
+* A solved close does not raise ``FAIL_COUNT``, as the specification states
+  in section Solve and commit.
+* A commit applied at a boundary shows in ``USE_PROJECTED`` and
+  ``ACTIVE_BANK`` of the record taken at that boundary, while
+  ``CNT_COMMITS_APPLIED``, the cleared ``FAIL_COUNT`` and the cleared
+  ``SOLVING`` show from the next record, because the weight store reports
+  the commit in the cycle after the boundary.
+* ``CNT_SPECTRA_ABORTED`` counts every abort of an open spectrum. The tests
+  keep aborted spectra admitted with at least one channel, so that the other
+  readings give the same count.
+* A record answered with a write error on one burst is still done.
+* A remap leaves ``ACTIVE_BANK`` unchanged.
+* Whether a statistics record and a covariance record come due in the same
+  cycle cannot be seen at the ports, so the sweep checks one switch and
+  exactly one record at every offset.
 
 Mutation testing
 ----------------
