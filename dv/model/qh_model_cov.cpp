@@ -342,8 +342,10 @@ void CovModel::hand_over(Half& half) {
     if (tag.valid && slots_[slot].open) add_snapshot(slot, half);
     if (tag.close) carry_out_close(slot, half);
   }
-  pending_start_ &= ~half.carried_start;
-  pending_close_ &= ~half.carried_close;
+  // the hand-over took place at the boundary after the half's spectrum, and a mark set in that same
+  // boundary stays pending
+  pending_start_ &= ~(half.carried_start & ~set_start_);
+  pending_close_ &= ~(half.carried_close & ~set_close_);
 }
 
 }  // namespace qh_model

@@ -120,12 +120,12 @@ class CovModel {
   unsigned nint() const { return nint_; }
   // schedule state after the latest boundary, as the slot status shows it
   // the model hands a half over when the spectrum after it ends, so the marks it carries are taken off
-  // here, and marks set at the latest boundary stay as the hardware keeps them
+  // here, except those set again at the latest boundary
   uint32_t pending_start() const {
-    return (pending_start_ & ~(waiting_ ? waiting_->carried_start : 0u)) | set_start_;
+    return pending_start_ & ~(waiting_ ? waiting_->carried_start & ~set_start_ : 0u);
   }
   uint32_t pending_close() const {
-    return (pending_close_ & ~(waiting_ ? waiting_->carried_close : 0u)) | set_close_;
+    return pending_close_ & ~(waiting_ ? waiting_->carried_close & ~set_close_ : 0u);
   }
   bool window_open(int slot) const { return slots_[slot].schedule_open; }
   bool window_short(int slot) const { return slots_[slot].schedule_short; }
