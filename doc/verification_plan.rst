@@ -657,13 +657,17 @@ which must fail.
    * - stats_export_collisions
      - Every slot unmapped and exported, and every spectrum aborted after
        channel 0 except the one that carries each close, so that every close
-       comes alone at a fixed point after its hand-over. The early sos after
-       the hand-over is due for a record and is placed from 4 cycles on, in
-       steps of two and then of one cycle around the point where the
-       covariance record starts to win. Every close gives exactly one of the
-       two records, with one switch along the offsets. Then ``STATS_PERIOD`` 1
-       with a boundary 40 cycles after a due one (skipped while the record is
-       on the bus), and ``STATS_PERIOD`` 0 (no record).
+       comes alone after its hand-over and the record due at the early sos
+       after the hand-over meets its export. In the first round that sos
+       comes 2,000 cycles on, both records are written, and each slot's export
+       header address is found. In the second the sos comes from 12 cycles
+       before that address to 3 after it, no earlier than 4 cycles after the
+       hand-over. Every close must give exactly one of the two records, the
+       same one wherever the sos stands the same number of cycles from the
+       header address, and the covariance record from one point on. Then
+       ``STATS_PERIOD`` 1 with a boundary 40 cycles after a due one (skipped
+       while the record is on the bus), and ``STATS_PERIOD`` 0 (no record).
+       The counters of both kinds must equal the records.
    * - stats_aw_timeout
      - ``AW_TIMEOUT`` 64 and ``awready`` held for 40, 200 and 3,000 cycles
        from three due boundaries. The first record is written, the other two

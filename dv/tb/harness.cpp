@@ -56,9 +56,11 @@ void StreamSource::clear() {
 void StreamSource::drive(Harness& harness) {
   if (feeder_ && queue_.size() < low_water_ && !feeder_(*this)) feeder_ = nullptr;
   ++phase_;
-  const bool gated = !valid_ && !paused_ && !queue_.empty() && sos_gate && queue_.front().sos &&
-                     queue_.front().channel == 0 && !sos_gate(harness);
-  if (!valid_ && !paused_ && !queue_.empty() && !gated) {
+  const bool gated = sos_gate && !queue_.empty() && queue_.front().sos && queue_.front().channel == 0;
+  if (!valid_ && !paused_ && !queue_.empty() && gated) {
+    // the gate alone times an sos beat, so that a test can place a boundary on an exact cycle
+    valid_ = sos_gate(harness);
+  } else if (!valid_ && !paused_ && !queue_.empty()) {
     switch (rate_) {
       case SourceRate::full: valid_ = true; break;
       case SourceRate::nominal_regular: valid_ = (phase_ % 3) != 0; break;

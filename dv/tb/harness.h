@@ -46,7 +46,7 @@ class StreamSource {
   // called whenever fewer than low_water beats are queued; return false when done
   void set_feeder(std::function<bool(StreamSource&)> feeder, size_t low_water = 2048);
   void pause(bool paused);
-  // asked before an sos beat of channel 0 is offered; false holds the beat back for this cycle
+  // decides, in place of the rate, whether an sos beat of channel 0 is offered in this cycle
   std::function<bool(Harness&)> sos_gate;
   const InBeat* front() const { return queue_.empty() ? nullptr : &queue_.front(); }
   void flush() { queue_.clear(); }

@@ -34,8 +34,9 @@ std::string describe_solve(const qh_model::SolveValues& solve) {
 }
 
 StatsBench::StatsBench(Harness& harness, CovBench& bench, uint64_t stats_base)
-    : h(harness), cov(bench), base(stats_base) {
+    : h(harness), cov(bench), base(stats_base), first_spectrum_(harness.model.spectrum_index()) {
   require(base % 4096 == 0, "STATS_BASE must be 4 KB aligned");
+  require(!harness.model.in_spectrum(), "statistics bench started inside a spectrum");
   chained_accept = h.source.on_accept;
   h.source.on_accept = [this](const InBeat& beat, const IngestEvent& event) {
     if (chained_accept) chained_accept(beat, event);
@@ -113,7 +114,7 @@ void StatsBench::accept(const InBeat& beat, const IngestEvent& event) {
   if (event.aborted && current_ != kNever) spectra_[current_].abort = now;
   if (event.boundary) {
     current_ = event.spectrum;
-    if (current_ != boundaries_.size())
+    if (current_ != first_spectrum_ + boundaries_.size())
       fail("statistics bench: spectrum " + num(current_) + " starts at boundary " + num(boundaries_.size()));
     boundaries_.push_back(now);
     spectra_[current_].sos = now;

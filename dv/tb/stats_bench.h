@@ -163,7 +163,8 @@ class StatsBench {
   void build(qh_model::StatsTimeline* timeline) const;
 
   std::vector<uint64_t> boundaries_;
-  std::map<uint64_t, SpectrumTimes> spectra_;
+  std::map<uint64_t, SpectrumTimes> spectra_;   // by the harness model's spectrum index
+  uint64_t first_spectrum_ = 0;                   // that index at the bench's first boundary
   uint64_t current_ = kNever;
   std::vector<std::pair<uint64_t, int>> framing_;       // cycle, counter
   std::vector<std::pair<uint64_t, unsigned>> clips_;    // cycle, input

@@ -274,8 +274,8 @@ QH_TEST(stats_record_traffic, 2800000) { traffic_run(h, true); }
 // the same run with register reads in place of records, which checks the model on the design as it stands
 QH_TEST(stats_model_reads, 2800000) { traffic_run(h, false); }
 
-// every slot unmapped, so each close comes alone at a fixed point after its hand-over; the statistics
-// boundary is swept across it, one slot at a time
+// every slot unmapped, so each close comes alone after its hand-over; the early sos that makes a record
+// due is swept across the export's start, slot by slot
 QH_TEST(stats_export_collisions, 1200000) {
   CovBench bench(h);
   StatsBench stats(h, bench, kStatsBase);
@@ -283,46 +283,39 @@ QH_TEST(stats_export_collisions, 1200000) {
   bench.export_setup(kExportBase, 0xffffffff, 1);
   stats.write_period(32);
 
-  // schedule spectrum 0 at boundary 30, so records fall due at 31 + 32 j, one after each hand-over
+  // schedule spectrum 0 at boundary 30, so records fall due at 31 + 32 j, one after each hand-over; the tail
+  // after the last close runs with period 1, a boundary 40 cycles after a due one, and then period 0
   constexpr uint64_t kStart = 30;
   constexpr uint64_t kRounds = 2;
   const uint64_t first_close = kStart + 1023, last_close = kStart + 1023 + 32 * (32 * kRounds - 1);
-  const uint64_t spectra = last_close + 8;
+  const uint64_t tail_first = last_close + 4;
+  const std::vector<uint64_t> tail_gaps = {1500, 40, 600, 600, 600, 1000};
+  const uint64_t spectra = tail_first + tail_gaps.size() + 3;
   for (uint64_t index = 0; index < spectra; ++index)
     if (index < first_close || index > last_close || (index - first_close) % 32 != 0)
       bench.aborts[index] = {Abort::early_sos, 1};
 
-  // slot 1 calibrates with its boundary long after the export, round 1 steps two cycles at a time around
-  // its header address, and round 2 one at a time around the switch that round 1 found
+  // round 1 puts the boundary 2,000 cycles after each hand-over and finds where each slot's export header
+  // address lands; round 2 puts it from 12 cycles before that address to 3 after, each offset on two slots
   std::map<uint64_t, uint64_t> offset;   // hand-over boundary -> cycles to the early sos after it
-  uint64_t calibration = 0;
-  std::optional<int64_t> switch_offset;
+  std::map<unsigned, uint64_t> header;   // slot -> header address cycles after its round 1 hand-over
   auto handover = [&](uint64_t k) { return first_close + 32 * k + 1; };
-  auto cov_written = [&](uint64_t k) {
+  auto cov_header = [&](uint64_t k) -> std::optional<uint64_t> {
     const uint64_t at = stats.boundary_cycle(handover(k));
     for (const CovSeen& record : stats.cov_records)
-      if (record.slot == k % 32 && record.header_cycle >= at && record.header_cycle < at + 4000) return true;
-    return false;
+      if (record.slot == k % 32 && record.header_cycle >= at && record.header_cycle < at + 4000)
+        return record.header_cycle - at;
+    return std::nullopt;
   };
   auto plan = [&](uint64_t k) -> uint64_t {
-    if (k < 2) return 2000;
-    if (k < 32) {
-      if (!calibration) {
-        const uint64_t at = stats.boundary_cycle(handover(1));
-        for (const CovSeen& record : stats.cov_records)
-          if (record.slot == 1 && record.header_cycle >= at && !calibration) calibration = record.header_cycle - at;
-        if (!calibration) fail("slot 1 calibration export not seen");
-        h.log("slot 1 export header " + num(calibration) + " cycles after its hand-over");
-      }
-      return uint64_t(std::max<int64_t>(4, int64_t(calibration) - 44)) + 2 * (k - 2);
+    if (k < 32) return 2000;
+    const unsigned slot = unsigned(k % 32);
+    if (!header.count(slot)) {
+      const auto seen = cov_header(slot);
+      if (!seen) fail("slot " + num(slot) + " wrote no covariance record in round 1");
+      header[slot] = *seen;
     }
-    if (!switch_offset) {
-      for (uint64_t j = 2; j < 32 && !switch_offset; ++j)
-        if (cov_written(j)) switch_offset = int64_t(offset.at(handover(j)));
-      if (!switch_offset) fail("round 1 found no offset at which the covariance record wins");
-      h.log("round 1: covariance record first written " + num(uint64_t(*switch_offset)) + " cycles after the hand-over");
-    }
-    return uint64_t(std::max<int64_t>(4, *switch_offset - 16 + int64_t(k - 32)));
+    return uint64_t(std::max<int64_t>(4, int64_t(header[slot]) - 12 + int64_t(k % 16)));
   };
   h.source.sos_gate = [&](Harness& harness) {
     const uint64_t next = stats.boundaries();
@@ -333,7 +326,8 @@ QH_TEST(stats_export_collisions, 1200000) {
         return harness.cycle() >= stats.boundary_cycle(handover(k)) + offset[handover(k)];
       }
     }
-    return harness.cycle() > harness.source.last_accept_cycle() + kGap;
+    const uint64_t gap = next >= tail_first && next < tail_first + tail_gaps.size() ? tail_gaps[next - tail_first] : kGap;
+    return harness.cycle() > harness.source.last_accept_cycle() + gap;
   };
 
   // enabled inside spectrum 29, so the restart comes at boundary 30
@@ -341,52 +335,38 @@ QH_TEST(stats_export_collisions, 1200000) {
   if (!bench.wait_boundaries(kStart, 200000)) fail("stream stalled before the enable");
   bench.enable(true);
   if (stats.boundaries() != kStart) fail("enable written after boundary " + num(stats.boundaries() - 1));
-  bench.finish(4000);
-
-  // period 1: a record due while another is on the bus is skipped, then period 0 stops them
-  h.axil.write(QH_EXPORT_ENABLE, 0);
+  if (!bench.wait_boundaries(tail_first, 600000)) fail("stream stalled before the tail");
+  h.step(50);
   stats.write_period(1);
-  const uint64_t tail_first = stats.boundaries();
-  const std::vector<uint64_t> tail_gaps = {300, 40, 600, 600, 600};
-  h.source.sos_gate = [&](Harness& harness) {
-    const size_t n = stats.boundaries() - tail_first;
-    const uint64_t gap = n < tail_gaps.size() ? tail_gaps[n] : kGap;
-    return harness.cycle() > harness.source.last_accept_cycle() + gap;
-  };
-  auto push_short = [&h](unsigned count) {
-    for (unsigned n = 0; n < count; ++n)
-      for (unsigned b = 0; b < kBeatsPerChannel; ++b) {
-        InBeat beat;
-        beat.sos = b == 0;
-        h.source.push(beat);
-      }
-    if (!h.wait([&h] { return h.source.queued() == 0; }, 20000)) fail("short spectra not taken");
-  };
-  push_short(unsigned(tail_gaps.size()));
-  h.step(1000);
+  if (!bench.wait_boundaries(tail_first + tail_gaps.size() - 1, 20000)) fail("stream stalled in the tail");
+  h.step(400);
   stats.write_period(0);
-  push_short(3);
-  h.step(2000);
+  bench.finish(2000);
 
-  // every swept close gives exactly one of the two records, with one switch along the offsets
+  // round 1 writes both records; in round 2 every close gives exactly one, the same one wherever the boundary
+  // stands the same number of cycles from the header address, and the covariance record from one point on
   stats.associate();
   const std::vector<uint64_t> dues = stats.due();
   std::set<uint64_t> stats_written;
   for (const StatsSeen& record : stats.records)
     if (record.finished) stats_written.insert(dues.at(size_t(record.due)));
-  std::multimap<uint64_t, bool> winners;   // offset -> statistics record won
+  std::map<int64_t, std::set<bool>> winners;   // boundary less header address -> statistics record won
   unsigned stats_wins = 0, cov_wins = 0;
+  std::string line;
   for (uint64_t k = 0; k < 32 * kRounds; ++k) {
     const uint64_t index = handover(k);
-    const bool stats_record = stats_written.count(index + 1) > 0, cov_record = cov_written(k);
-    if (k < 2) {
-      if (!stats_record || !cov_record) fail("calibration slot " + num(k) + " lost a record");
+    const bool stats_record = stats_written.count(index + 1) > 0, cov_record = cov_header(k).has_value();
+    if (k < 32) {
+      if (!stats_record || !cov_record) fail("slot " + num(k) + " lost a record with the boundary 2,000 cycles on");
       continue;
     }
+    const int64_t relative = int64_t(offset.at(index)) - int64_t(header.at(unsigned(k % 32)));
+    line += " slot " + num(k % 32) + " at " + num(offset.at(index)) + " (" + std::to_string(relative) + ")" +
+            (stats_record && !cov_record ? " s" : !stats_record && cov_record ? " c" : " ?");
     if (stats_record == cov_record)
       fail("slot " + num(k % 32) + " with the boundary " + num(offset.at(index)) + " cycles after the hand-over: " +
            (stats_record ? "both records written" : "neither record written"));
-    winners.insert({offset.at(index), stats_record});
+    winners[relative].insert(stats_record);
     if (stats_record) {
       ++stats_wins;
       const uint64_t at = stats.boundary_cycle(index + 1);
@@ -396,17 +376,14 @@ QH_TEST(stats_export_collisions, 1200000) {
       stats.expected_skips.insert(index + 1);
     }
   }
+  h.log("round 2, boundary cycles after the hand-over, less the header address, and the winner:" + line);
   bool seen_cov = false;
-  std::string line;
-  for (const auto& [at, won] : winners) {
-    line += " " + num(at) + (won ? "s" : "c");
-    if (won && seen_cov) fail("statistics record won at offset " + num(at) + " after a covariance win:" + line);
-    seen_cov |= !won;
+  for (const auto& [relative, won] : winners) {
+    if (won.size() > 1) fail("both records win with the boundary " + std::to_string(relative) + " cycles from the header");
+    if (*won.begin() && seen_cov)
+      fail("the statistics record wins at " + std::to_string(relative) + " cycles from the header, after a covariance win");
+    seen_cov |= !*won.begin();
   }
-  for (auto it = winners.begin(); it != winners.end(); ++it)
-    if (std::next(it) != winners.end() && std::next(it)->first == it->first && std::next(it)->second != it->second)
-      fail("different winners at offset " + num(it->first) + ":" + line);
-  h.log("offsets and winners (s statistics, c covariance):" + line);
   if (!stats_wins || !cov_wins) fail("the sweep did not reach both sides of the collision");
 
   stats.expected_skips.insert(tail_first + 1);
@@ -424,11 +401,12 @@ QH_TEST(stats_export_collisions, 1200000) {
   if (export_done != exports.complete + exports.truncated || export_skipped != exports.unmatched_due)
     fail("covariance export counters differ from the records: " + num(exports.complete) + " written, " +
          num(exports.unmatched_due) + " skipped");
-  for (uint64_t n = 0; n < tail_gaps.size(); ++n)
+  for (uint64_t n = 0; n + 1 < tail_gaps.size(); ++n)
     if (stats_written.count(tail_first + n) != (n != 1))
       fail("tail boundary " + num(n) + (n == 1 ? " wrote a record while one was on the bus" : " wrote no record"));
   for (uint64_t index : stats_written)
-    if (index >= tail_first + tail_gaps.size()) fail("record written at boundary " + num(index) + " after STATS_PERIOD 0");
+    if (index >= tail_first + tail_gaps.size() - 1)
+      fail("record written at boundary " + num(index) + " after STATS_PERIOD 0");
 }
 
 namespace {
