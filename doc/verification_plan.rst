@@ -690,9 +690,11 @@ which must fail.
        twice, must equal the model's running totals.
    * - stats_active_bank
      - Slots 0 to 2 with the inr25 scenario. ``SLOT_STATUS`` of slot 0 is read
-       sampling at each boundary cycle and five cycles after, and of slot 1
-       four cycles before and one after, so that each commit is pinned to one
-       boundary from both sides. Output ready is low over slot 0's commit,
+       around each boundary in the last sampling cycle that must return the
+       old bits and six cycles after the boundary, and of slot 1 four cycles
+       before the boundary and in the first sampling cycle that must return
+       the new bits, the cycle after the boundary. Each commit is so pinned to
+       one boundary from both sides. Output ready is low over slot 0's commit,
        which falls in a dropped spectrum, while every spectrum around slot 1's
        is delivered. The output must switch to the read-back bank at exactly
        the commit boundary. At boundary 1092 the table swaps the channels of

@@ -679,6 +679,10 @@ unsigned bank_bits(uint32_t word) {
 }
 
 // the boundary at which a slot's bits went from `from` to `to`, found from reads on either side of it
+// the first sampling cycle after a boundary that returns the new USE_PROJECTED and ACTIVE_BANK
+constexpr uint64_t kBankReadDelay = 1;
+
+// the boundary at which a slot's bits went from `from` to `to`, found from reads on either side of it
 uint64_t flip_boundary(const StatusReads& reads, const StatsBench& stats, unsigned slot, unsigned from, unsigned to,
                        uint64_t after, uint64_t before) {
   uint64_t last_old = 0, first_new = kNever;
@@ -693,8 +697,10 @@ uint64_t flip_boundary(const StatusReads& reads, const StatsBench& stats, unsign
   }
   if (!last_old || first_new == kNever) fail("slot " + num(slot) + " bits not seen on both sides of their change");
   std::vector<uint64_t> inside;
-  for (uint64_t b = 0; b < stats.boundaries(); ++b)
-    if (stats.boundary_cycle(b) >= last_old && stats.boundary_cycle(b) < first_new) inside.push_back(b);
+  for (uint64_t b = 0; b < stats.boundaries(); ++b) {
+    const uint64_t change = stats.boundary_cycle(b) + kBankReadDelay;
+    if (change > last_old && change <= first_new) inside.push_back(b);
+  }
   if (inside.size() != 1)
     fail("slot " + num(slot) + " bits changed between samples " + num(last_old) + " and " + num(first_new) + ", across " +
          num(inside.size()) + " boundaries");
@@ -727,42 +733,41 @@ QH_TEST(stats_active_bank, 2800000) {
   bench.enable(true);
   stats.write_period(1);
 
-  // slot 0 is read at its boundary cycle and five cycles after, slot 1 and the rewrite four cycles before
-  // and one after
-  enum class Pattern { none, at_and_after, before_and_next };
-  auto pattern = [&](uint64_t boundary) -> std::pair<Pattern, unsigned> {
-    if (boundary > 1024 && boundary <= 1058) return {Pattern::at_and_after, 0};
-    if (boundary > 1058 && boundary <= 1090) return {Pattern::before_and_next, 1};
-    if (boundary == kRewrite) return {Pattern::before_and_next, 0};
-    return {Pattern::none, 0};
+  // slot 0 is read at the last sampling cycle that must return the old bits and six cycles after the
+  // boundary, slot 1 and the rewrite four cycles before the boundary and at the first cycle that must return
+  // the new bits, so that each change is pinned to one boundary from both sides
+  auto pattern = [&](uint64_t boundary) -> std::optional<std::pair<unsigned, bool>> {
+    if (boundary > 1024 && boundary <= 1058) return std::make_pair(0u, true);
+    if (boundary > 1058 && boundary <= 1090) return std::make_pair(1u, false);
+    if (boundary == kRewrite) return std::make_pair(0u, false);
+    return std::nullopt;
   };
-  uint64_t planned = kNever, planned_for = kNever, second_at = kNever;
-  unsigned second_slot = 0;
+  uint64_t planned = kNever, planned_for = kNever;
+  std::map<uint64_t, unsigned> starts;   // cycle whose monitor starts a read -> slot
   h.source.sos_gate = [&](Harness& harness) {
     if (harness.cycle() <= harness.source.last_accept_cycle() + kGap) return false;
     const uint64_t next = stats.boundaries();
-    const auto [kind, slot] = pattern(next);
-    if (kind == Pattern::none) return true;
+    const auto place = pattern(next);
+    if (!place) return true;
     if (planned_for != next) {
-      if (harness.axil.read_busy()) return false;
-      reads.start(slot);
+      if (harness.axil.read_busy() || !starts.empty()) return false;
       planned_for = next;
-      planned = harness.cycle() + (kind == Pattern::at_and_after ? 1 : 5);
-      second_slot = slot;
+      planned = harness.cycle() + 6;
+      const auto [slot, old_side] = *place;
+      // a read started by the monitor of cycle x samples in x + 2
+      const uint64_t first = old_side ? planned + kBankReadDelay - 1 : planned - 4;
+      const uint64_t second = old_side ? planned + 6 : planned + kBankReadDelay;
+      starts[first - 2] = slot;
+      starts[second - 2] = slot;
     }
-    if (harness.cycle() < planned) return false;
-    if (kind == Pattern::before_and_next) {
-      reads.start(second_slot);
-    } else {
-      second_at = harness.cycle() + 3;
-    }
-    return true;
+    return harness.cycle() >= planned;
   };
   h.monitors.push_back([&](Harness& harness) {
-    if (harness.cycle() == second_at) {
-      if (harness.axil.read_busy()) fail("second status read could not start at cycle " + num(second_at));
-      reads.start(second_slot);
-    }
+    auto due = starts.find(harness.cycle());
+    if (due == starts.end()) return;
+    if (harness.axil.read_busy()) fail("status read could not start at cycle " + num(harness.cycle()));
+    reads.start(due->second);
+    starts.erase(due);
   });
 
   // ready low over slot 0's commit, output held from the first close
