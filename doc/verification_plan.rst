@@ -610,9 +610,6 @@ Where the documents leave a choice, these tests assume the following.
 * A half is held from the cycle after its handshake or from the handshake
   cycle itself, so a write response 3 or 4 cycles after the later half is
   accepted, provided it is the same for every order and skew.
-* A solved close raises the failure count like every other outcome except an
-  unmapped slot, and its commit clears it, so with ``STALE_LIMIT`` 1 a solved
-  close also raises ``STALE``.
 * The word read from a memory window of a store that was never written is not
   checked, only its OKAY response.
 

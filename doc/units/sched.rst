@@ -127,8 +127,8 @@ Failure count and stale weights
 -------------------------------
 
 Each slot has a consecutive-failure count of 4 bits that saturates at 15. In
-the ``close.valid`` cycle every outcome except unmapped raises the count of the
-closing slot, solved included. ``commit_done`` with ``commit_applied`` clears
+the ``close.valid`` cycle every outcome except solved and unmapped raises the
+count of the closing slot. ``commit_done`` with ``commit_applied`` clears
 the count of the slot being solved, and a remap clears the count of the
 remapped slot. In one cycle a remap of the slot wins over a raise, and an
 applied commit is taken before a raise, so the count becomes 1.
