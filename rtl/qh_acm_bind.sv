@@ -36,5 +36,7 @@ bind qh_acm qh_acm_checker #(
     .ahead1_valid (ahead1_valid),
     .ahead1_addr  (ahead1_addr),
     .ahead2_valid (ahead2_valid),
-    .ahead2_addr  (ahead2_addr)
+    .ahead2_addr  (ahead2_addr),
+    .s0_valid     (u_lanes.s0_valid),
+    .s0_addr      (u_lanes.s0_tag.addr)
 );

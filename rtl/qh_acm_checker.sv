@@ -38,7 +38,9 @@ module qh_acm_checker
     input logic                         ahead1_valid,
     input logic         [AddrWidth-1:0] ahead1_addr,
     input logic                         ahead2_valid,
-    input logic         [AddrWidth-1:0] ahead2_addr
+    input logic         [AddrWidth-1:0] ahead2_addr,
+    input logic                         s0_valid,
+    input logic         [AddrWidth-1:0] s0_addr
 );
 
   localparam int unsigned AccDepth = NumSlots * TriRows;
@@ -56,6 +58,7 @@ module qh_acm_checker
   logic hit_now;
   logic hit1;
   logic hit2;
+  logic hit_s0;
   logic pass_hazard;
 
   // closes owed by the half in hand, and slots waiting for their release
@@ -93,6 +96,7 @@ module qh_acm_checker
   assign hit2 = ahead2_valid && int'(ahead2_addr) == read_addr;
   assign hit1 = ahead1_valid && int'(ahead1_addr) == read_addr;
   assign hit_now = ram_we && int'(ram_waddr) == read_addr;
+  assign hit_s0 = s0_valid && int'(s0_addr) == read_addr;
   assign pass_hazard = (ahead2_valid && ahead2_addr == pass_raddr)
       || (ahead1_valid && ahead1_addr == pass_raddr) || (ram_we && ram_waddr == pass_raddr);
 
@@ -181,5 +185,15 @@ module qh_acm_checker
   assert property (@(posedge clk) disable iff (!rst_n) pass_re |-> !pass_hazard);
   a_write_addr :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> int'(ram_waddr) < AccDepth);
+
+  // port read of a row still in the pass, by the stage it is in at the grant
+  c_read_row_in_s0 :
+  cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit_s0);
+  c_read_row_in_s1 :
+  cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit2);
+  c_read_row_in_s2 :
+  cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit1);
+  c_read_row_in_s3 :
+  cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit_now);
 
 endmodule

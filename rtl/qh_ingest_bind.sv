@@ -23,6 +23,7 @@ bind qh_ingest qh_ingest_checker u_checker (
     .acm_overrun     (csr.acm_overrun),
     .frame_err       (csr.frame_err),
     .frame_err_kind  (csr.frame_err_kind),
+    .expect_beat     (u_frame.pos_q.beat),
     .tbl_wr          (csr.tbl_wr),
     .tbl_reject      (csr.tbl_reject),
     .tbl_pending     (csr.tbl_pending),

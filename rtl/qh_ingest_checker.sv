@@ -35,6 +35,7 @@ module qh_ingest_checker
     // framing and table events
     input logic       frame_err,
     input frame_err_e frame_err_kind,
+    input beat_t      expect_beat,
     input logic       tbl_wr,
     input logic       tbl_reject,
     input logic       tbl_pending,
@@ -72,6 +73,7 @@ module qh_ingest_checker
   logic [NumInputs-1:0][CountWidth-1:0] clip_count_q;
   logic [NumInputs-1:0] clip_cleared;
   logic [NumInputs-1:0] clip_cleared_q;
+  beat_t expect_beat_q;
 
   // expected order of presented beats
   assign beat_pos = {beat_channel, beat_index};
@@ -120,6 +122,7 @@ module qh_ingest_checker
     gen_q          <= gen;
     clip_count_q   <= clip_count;
     clip_cleared_q <= clip_cleared;
+    expect_beat_q  <= expect_beat;
   end
 
   // table consistency
@@ -273,5 +276,43 @@ module qh_ingest_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         past_valid_q && clip_cleared_q[i] |-> clip_count[i] <= CountWidth'(1));
   end
+
+  // framing error kind by the beat position expected when it was found
+  c_frame_early_sos_beat0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrEarlySos && expect_beat_q == beat_t'(0));
+  c_frame_early_sos_beat1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrEarlySos && expect_beat_q == beat_t'(1));
+  c_frame_early_sos_beat2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrEarlySos && expect_beat_q == beat_t'(2));
+  c_frame_early_sos_beat3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrEarlySos && expect_beat_q == beat_t'(3));
+  c_frame_missing_sos_beat0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrMissingSos && expect_beat_q == beat_t'(0));
+  c_frame_missing_sos_beat1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrMissingSos && expect_beat_q == beat_t'(1));
+  c_frame_missing_sos_beat2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrMissingSos && expect_beat_q == beat_t'(2));
+  c_frame_missing_sos_beat3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrMissingSos && expect_beat_q == beat_t'(3));
+  c_frame_channel_beat0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrChannel && expect_beat_q == beat_t'(0));
+  c_frame_channel_beat1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrChannel && expect_beat_q == beat_t'(1));
+  c_frame_channel_beat2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrChannel && expect_beat_q == beat_t'(2));
+  c_frame_channel_beat3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_err && frame_err_kind == FrameErrChannel && expect_beat_q == beat_t'(3));
 
 endmodule

@@ -21,5 +21,11 @@ bind qh_mgs qh_mgs_checker u_checker (
     .fpu_newton    (u_ctrl.u_scalar.u_fpu.newton_active_q),
     .fpu_issue     (u_ctrl.u_scalar.fpu_valid),
     .remap         (slotmap.remap),
-    .warm_valid    (u_qstore.valid_q)
+    .warm_valid    (u_qstore.valid_q),
+    .state         (u_ctrl.state_q),
+    .column        (u_ctrl.col_q),
+    .replacing     (u_ctrl.repl_q),
+    .collapsed     (u_ctrl.collapsed),
+    .gen_ok        (gen_ok),
+    .zero          (u_ctrl.zero_q)
 );

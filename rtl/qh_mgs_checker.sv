@@ -1,34 +1,42 @@
 module qh_mgs_checker
   import qh_pkg::*;
+  import qh_mgs_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 matrix_valid,
-    input logic                                 pending,
-    input logic                                 busy,
-    input logic                                 vec_req,
-    input logic                                 vec_gnt,
-    input vec_cmd_t                             vec_cmd,
-    input logic                                 vec_rsp_valid,
-    input logic                                 subspace_valid,
-    input logic                                 proj_busy,
-    input rank_t                                subspace_rank,
-    input logic     [ VecCols-1:0]              subspace_kept,
-    input rank_t                                columns,
-    input logic                                 solve_done,
-    input logic                                 host_req,
-    input logic                                 host_rvalid,
-    input logic                                 store_en,
-    input logic                                 host_go,
-    input logic                                 fpu_newton,
-    input logic                                 fpu_issue,
-    input logic     [NumSlots-1:0]              remap,
-    input logic     [NumSlots-1:0][VecCols-1:0] warm_valid
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      matrix_valid,
+    input logic                                      pending,
+    input logic                                      busy,
+    input logic                                      vec_req,
+    input logic                                      vec_gnt,
+    input vec_cmd_t                                  vec_cmd,
+    input logic                                      vec_rsp_valid,
+    input logic                                      subspace_valid,
+    input logic                                      proj_busy,
+    input rank_t                                     subspace_rank,
+    input logic       [    VecCols-1:0]              subspace_kept,
+    input rank_t                                     columns,
+    input logic                                      solve_done,
+    input logic                                      host_req,
+    input logic                                      host_rvalid,
+    input logic                                      store_en,
+    input logic                                      host_go,
+    input logic                                      fpu_newton,
+    input logic                                      fpu_issue,
+    input logic       [   NumSlots-1:0]              remap,
+    input logic       [   NumSlots-1:0][VecCols-1:0] warm_valid,
+    input mgs_state_e                                state,
+    input logic       [VecColWidth-1:0]              column,
+    input logic                                      replacing,
+    input logic                                      collapsed,
+    input logic                                      gen_ok,
+    input logic                                      zero
 );
 
   logic host_open_q;
   logic [NumSlots-1:0] remap_q;
   logic stale;
+  logic collapse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,5 +107,35 @@ module qh_mgs_checker
 
   a_remap_clears :
   assert property (@(posedge clk) disable iff (!rst_n) !stale);
+
+  // columns dropped by the collapse test in the Gram-Schmidt pass
+  assign collapse = state == StTest && collapsed && !replacing;
+
+  c_collapse_column0 :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse && column == VecColWidth'(0));
+  c_collapse_column1 :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse && column == VecColWidth'(1));
+  c_collapse_column2 :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse && column == VecColWidth'(2));
+  c_collapse_column3 :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse && column == VecColWidth'(3));
+
+  // ranks handed to the projector
+  c_rank0 :
+  cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(0));
+  c_rank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(1));
+  c_rank2 :
+  cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(2));
+  c_rank3 :
+  cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(3));
+  c_rank4 :
+  cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(4));
+
+  // warm start read at the start of a solve, and not kept because the slot was remapped
+  c_warm_used :
+  cover property (@(posedge clk) disable iff (!rst_n) state == StWarm && store_en);
+  c_warm_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) state == StDone && !gen_ok && !zero);
 
 endmodule
