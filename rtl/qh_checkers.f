@@ -20,6 +20,8 @@ rtl/qh_regs_bind.sv
 rtl/qh_regs_checker.sv
 rtl/qh_sched_bind.sv
 rtl/qh_sched_checker.sv
+rtl/qh_top_bind.sv
+rtl/qh_top_checker.sv
 rtl/qh_wstore_bind.sv
 rtl/qh_wstore_checker.sv
 rtl/qh_commit_model_checker.sv
