@@ -101,7 +101,7 @@ coverage: $(COVER_TOP) $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UN
 	QH_COVERAGE_DIR=$(abspath $(COVER)/top/data) scripts/run_tests dv/tb/tests.list $(COVER_TOP) $(COVER)/top \
 	  && echo 0 >$(COVER)/top/status || echo 1 >$(COVER)/top/status
 	verilator_coverage -write $(COVER)/coverage.dat $(COVER)/top/data/*.dat $(COVER)/unit/*/coverage.dat
-	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt
+	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt dv/coverage/cover_waivers.txt
 	test "$$(cat $(COVER)/top/status)" = 0
 
 $(COVER_TOP): FORCE
