@@ -72,6 +72,56 @@ Exclusions are listed in ``dv/coverage/exclusions.txt`` as ``file:line`` or
 rejected by the script. The list is empty, and the figures above are measured
 without exclusions.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the verification plan (section Cover points) are SVA
+``cover property`` statements in the bound checkers, which Verilator records as
+user points under ``--coverage-user``. After the line and branch table,
+``scripts/coverage`` prints one line per point, in file and source order.
+
+============ ================================================================
+column       content
+============ ================================================================
+cover point  the property label, used at one place in the design
+where        the checker that holds the point
+hits         cycles in which the property held, summed over the top-level
+             tests and the unit testbenches
+status       ``hit``, ``waived:`` and the reason from the waiver file, or
+             ``MISSED``
+============ ================================================================
+
+A count is a number of cycles and not of events, so a condition that lasts,
+such as a commit pending while a refused spectrum is discarded, adds one for
+every cycle. The unit file lists bind the ACM, ingest and solver checkers as
+well, so their points also count in the unit testbenches. The points of
+``qh_top_checker`` count in the top-level tests alone.
+
+``dv/coverage/cover_waivers.txt`` lists the points that may stay unhit, one a
+line as the label and a reason. A point that the design cannot reach gives
+the design reason. A point that can be reached but that no test reaches yet
+is waived with the reason ``no test yet``, which asks for a test and grants no
+exemption. The report ends with the number of points hit, waived and missed.
+
+The target fails when a point is unhit and not waived, when a waiver names a
+point that is not in the database, when the database holds no cover point, and
+when one label is used at two places. A waived point that is hit is printed as
+``hit (waiver can go)`` and does not fail the target.
+
+In one run of ``make coverage JOBS=2`` on the whole test list and every unit
+testbench, all passing, the points came out as below. The same run gave the
+line and branch figures in the table above.
+
+===================== ====== ==== ============= ===========
+checker               points hit  unreachable   no test yet
+===================== ====== ==== ============= ===========
+``qh_acm_checker``    4      4    0             0
+``qh_ingest_checker`` 12     9    3             0
+``qh_mgs_checker``    11     10   0             1
+``qh_top_checker``    59     20   0             39
+total                 86     43   3             40
+===================== ====== ==== ============= ===========
+
 Formal verification
 -------------------
 
@@ -276,8 +326,6 @@ different regions of the same clock edge.
 Not covered
 -----------
 
-* The test plan defines no cover points, and the RTL holds no covergroup or
-  cover property, so ``--coverage-user`` collects nothing yet.
 * Toggle and expression coverage are not measured.
 * Progress of ``qh_dma_export`` is proved only to a depth of 80 cycles. An
   unbounded ``abc pdr`` proof of the same properties did not finish within

@@ -547,6 +547,156 @@ Where the documents leave a choice, these tests assume the following.
 * The word read from a memory window of a store that was never written is not
   checked, only its OKAY response.
 
+Cover points
+------------
+
+Cover points mark the cases where two mechanisms meet on one resource or in
+one cycle, which line and branch coverage cannot show. Each is an SVA
+``cover property`` in a bound checker, and ``make coverage`` prints its count
+(Coverage and formal verification, section Cover points). ``qh_top_checker``
+watches the interfaces inside ``qh_top`` and reaches the internal signals of
+``qh_bf``, ``qh_wstore``, ``qh_sched`` and ``qh_dma`` by hierarchical
+reference. The ACM, ingest and solver checkers are also bound in their unit
+testbenches, so their points count there as well.
+
+A close is classed by its outcome, and a short outcome by its cause. It is
+``short`` when a remap of the slot took effect inside the window, and
+``stale_gen`` when the remap took effect after the window's last spectrum but
+before the close was carried out. Pairs are two consecutive closes of the
+block, whatever their slots.
+
+The third column names the tests that reached each point in the run recorded
+in the coverage document, or says why none does. A point without a test is
+listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - point
+     - where
+     - what reaches it
+   * - ``c_close_solved``
+     - ``qh_top_checker``
+     - every covariance and solver test
+   * - ``c_close_unmapped``
+     - ``qh_top_checker``
+     - cov_stale_unmapped, and the solver tests, which leave the other slots
+       unmapped
+   * - ``c_close_short``
+     - ``qh_top_checker``
+     - cov_remap_short
+   * - ``c_close_stale_gen``
+     - ``qh_top_checker``
+     - no test yet. It needs a remap that takes effect at the boundary right
+       after the window's last spectrum.
+   * - ``c_close_clipped``
+     - ``qh_top_checker``
+     - irq_sources
+   * - ``c_close_overrun``
+     - ``qh_top_checker``
+     - no test yet. It needs a close while a solve is in flight, for example
+       with ``SOLVER_MAX_ITER`` high enough that a solve outlasts P spectra.
+   * - ``c_<first>_then_<second>``, 36 points over the six outcomes above
+     - ``qh_top_checker``
+     - solved then solved (the cov tests), solved then unmapped and unmapped
+       then unmapped (the solver tests), unmapped then solved
+       (cov_stale_unmapped, review_collapse_rank,
+       solver_zero_then_interferer), unmapped then short and short then
+       solved (cov_remap_short), solved then clipped and clipped then clipped
+       (irq_sources). The other 28 have no test yet.
+   * - ``c_close_start_pending``
+     - ``qh_top_checker``
+     - a close mark and a start mark of one slot pending together in
+       ``qh_sched`` after a lost spectrum: cov_lost_marks, cov_peak_overrun,
+       review_late_close_or
+   * - ``c_close_start_carried``
+     - ``qh_top_checker``
+     - the same pair carried to the ACM by one hand-over: cov_lost_marks,
+       review_late_close_or
+   * - ``c_remap_solve``
+     - ``qh_top_checker``
+     - a remap of the slot being solved while ``qh_bfp`` or ``qh_mgs`` holds
+       the solve: solver_remap_in_flight
+   * - ``c_remap_projection``
+     - ``qh_top_checker``
+     - the same while the projector runs, before its commit request. No test
+       yet.
+   * - ``c_remap_commit_pending``
+     - ``qh_top_checker``
+     - a remap of the slot whose commit is pending, at the boundary that
+       decides the commit: solver_remap_at_commit
+   * - ``c_drop_commit_pending``
+     - ``qh_top_checker``
+     - a commit pending while the output stage discards a refused spectrum:
+       solver_drops_pending, weight_reload_nulled
+   * - ``c_abort_sos_commit_pending``
+     - ``qh_top_checker``
+     - a commit pending at an abort by early sos, whose own boundary decides
+       it. No test yet.
+   * - ``c_abort_channel_commit_pending``
+     - ``qh_top_checker``
+     - a commit pending at an abort by a channel error, after which it waits
+       for the next sos. No test yet.
+   * - ``c_fill_below_hold_empty``, ``c_fill_below_hold_full``,
+       ``c_fill_at_hold_empty``, ``c_fill_at_hold_full``,
+       ``c_fill_above_hold_empty``, ``c_fill_above_hold_full``
+     - ``qh_top_checker``
+     - FIFO count of 511, 512 or 513 when the first beat of a spectrum reaches
+       admission, with the serializer's hold register empty or full. The
+       spectrum is admitted when count plus hold is at most 512.
+       drop_held_beat_fill reaches 511 and 512 with the hold full, and the
+       other four have no test yet.
+   * - ``c_export_skip_busy``
+     - ``qh_top_checker``
+     - a covariance export due while the write side is busy. No test yet.
+   * - ``c_export_skip_timeout``
+     - ``qh_top_checker``
+     - a first address not accepted within ``AW_TIMEOUT``: cov_export_stall
+   * - ``c_export_skip_both``
+     - ``qh_top_checker``
+     - both skips in one cycle, where the busy skip is reported a cycle
+       later. No test yet.
+   * - ``c_frame_early_sos_beat0`` to ``_beat3``, ``c_frame_channel_beat0``
+       to ``_beat3``
+     - ``qh_ingest_checker``
+     - each framing error kind at the beat position ingest expected for the
+       offending beat: the ingest unit testbench, framing_errors,
+       framing_random, framing_early_sos_boundary and regs_counter_collision.
+       A channel error at beat 3 is reached by framing_random alone.
+   * - ``c_frame_missing_sos_beat0`` to ``_beat3``
+     - ``qh_ingest_checker``
+     - beat 0 as above. Beats 1 to 3 cannot be reached, because a missing
+       sos is only looked for at beat 0 of channel 0, where a spectrum must
+       start.
+   * - ``c_read_row_in_s0`` to ``_s3``
+     - ``qh_acm_checker``
+     - a port read of a row that the pass holds in S0, S1, S2 or S3 at the
+       grant. Rows in S1 and S2 are forwarded from the write path, a row in
+       S3 is read from the RAM, and a row in S0 is returned as it was before
+       that accumulation. The ACM unit testbench reaches all four, and
+       cov_export_stall reaches S2 once.
+   * - ``c_collapse_column0`` to ``_column3``
+     - ``qh_mgs_checker``
+     - a column dropped by the collapse test in the Gram-Schmidt pass.
+       Columns 1 to 3 are reached by the solver unit testbench and the
+       one-interferer solver tests. Column 0 has no projection to lose, so it
+       collapses only when R v_0 = 0 for a nonzero R. No test yet.
+   * - ``c_rank0`` to ``c_rank4``
+     - ``qh_mgs_checker``
+     - the rank handed to the projector. All five are reached by the solver
+       unit testbench. At the top level rank 0 comes from
+       solver_zero_then_interferer, rank 1 from the one-interferer solver
+       tests, rank 2 from review_late_close_or and rank 4 from the cov tests.
+   * - ``c_warm_used``
+     - ``qh_mgs_checker``
+     - a warm-start column read at the start of a solve: cov_stale_unmapped
+       and the solver unit testbench
+   * - ``c_warm_refused``
+     - ``qh_mgs_checker``
+     - a solve that ends after its slot's generation changed, so its columns
+       are not kept: solver_remap_in_flight and the solver unit testbench
+
 Mutation testing
 ----------------
 
