@@ -566,7 +566,7 @@ before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
 The third column names the tests that reached each point in the run recorded
-in the coverage document, or says why none does. A point without a test is
+in that section, or says why none does. A point without a test is
 listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
 
 .. list-table::
