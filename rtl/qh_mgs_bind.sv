@@ -28,5 +28,11 @@ bind qh_mgs qh_mgs_checker u_checker (
     .sigma         (sigma),
     .exponent      (exponent_q),
     .solve_kept    (csr.solve_kept),
-    .solve_lambda  (csr.solve_lambda)
+    .solve_lambda  (csr.solve_lambda),
+    .state         (u_ctrl.state_q),
+    .column        (u_ctrl.col_q),
+    .replacing     (u_ctrl.repl_q),
+    .collapsed     (u_ctrl.collapsed),
+    .gen_ok        (gen_ok),
+    .zero          (u_ctrl.zero_q)
 );
