@@ -796,7 +796,7 @@ QH_TEST(stats_active_bank, 2800000) {
   // commit boundaries from the reads, each a single boundary between an old and a new sample
   const uint64_t commit0 = flip_boundary(reads, stats, 0, 0, 3, 0, stats.boundary_cycle(kRewrite) - 1);
   const uint64_t commit1 = flip_boundary(reads, stats, 1, 0, 3, 0, stats.boundary_cycle(kRewrite) - 1);
-  const uint64_t rewrite0 = flip_boundary(reads, stats, 0, 3, 2, stats.boundary_cycle(commit0) + 1, kNever);
+  const uint64_t rewrite0 = flip_boundary(reads, stats, 0, 3, 2, stats.boundary_cycle(commit0) + kBankReadDelay, kNever);
   h.log("bits changed at boundaries " + num(commit0) + " (slot 0), " + num(commit1) + " (slot 1), " + num(rewrite0) +
         " (rewrite)");
   if (rewrite0 != kRewrite) fail("slot 0 left projected weights at boundary " + num(rewrite0));
