@@ -247,14 +247,19 @@ precision.
 ``dv/ref/qh_projector.py evaluate`` builds R from the window's exact sums,
 takes Q from ``numpy.linalg.eigh`` with the specification's rank rule
 (sigma^2 = (trace - sum of the top d eigenvalues)/(32 - d), rank = eigenvalues
-above 0 and above alpha sigma^2), and projects the quiescent weights. It fits
-the effective weights of each beam to the delivered probe outputs by least
-squares, then prints per beam the look-direction gain of the solver and of the
-reference, and for every interferer its power in the beam with the committed
-weights over its power with the quiescent weights, beside the same ratio for
-the reference. ||Q^H w'|| is computed from the read-back projected weights
-scaled by their bank shifts against ||w|| scaled by the channel shift, with Q
-from the reference subspace.
+above 0 and above alpha sigma^2), and projects the quiescent weights. The committed weights are the projected bank
+read back over the memory window, scaled by its bank shifts. It prints per beam
+the look-direction gain of the solver and of the reference, and for every
+interferer its power in the beam with the committed weights over its power
+with the quiescent weights, beside the same ratio for the reference.
+||Q^H w'|| is computed from the same read-back weights against ||w|| scaled by
+the channel shift, with Q from the reference subspace.
+
+The effective weights of each beam are also fitted to the delivered probe
+outputs by least squares. The fit must be one linear map without saturation
+(largest residual 2 LSB) and must agree with the read-back weights to 10^-3 of
+their largest part. It is not used for the ratios, because near -40 dB its own
+error is close to the residual being measured.
 
 The rank in ``SLOT_RESULT`` must equal the reference rank under the same alpha
 and d. This is held on every window the evaluation sees, short ones included,
@@ -267,7 +272,8 @@ line                              value                                         
 ================================= ============================================== ==============
 ``<test>.suppression_db``         the largest ratio over every beam and          -40 dB or less
                                   interferer, with its beam, interferer and the
-                                  reference's ratio in the same cell
+                                  reference's ratio, requantized ratio and
+                                  rounding floor in the same cell
 ``<test>.look_gain_vs_eigh_db``   the largest difference in look-direction gain  0.5 dB or less
                                   between committed weights and reference, with
                                   its beam
@@ -276,13 +282,18 @@ line                              value                                         
                                   reference rank
 ================================= ============================================== ==============
 
-Every cell that misses -40 dB is printed with the reference's ratio and with
-the ratio of the reference's w' requantized by the projector's 12-bit rule. A
-cell where the design is more than 3 dB worse than the reference is marked.
+Every cell that misses -40 dB is printed with the reference's ratio, with
+the ratio of the reference's w' requantized by the projector's 12-bit rule,
+with the probe-fitted ratio and with the expected rounding floor of the beam.
+A cell where the design is more than 3 dB worse than the reference is marked.
 The requantized figure shows how much of such a gap the 12+12-bit weight
-format leaves on its own. On 1,024-spectrum windows the suppression is printed
-and not held, except in the design review cases, which hold -40 dB on the
-output summed over the eight beams.
+format leaves on its own. It is one rounding draw and can land in a lucky
+cancellation, so the floor gives the mean rounding power
+``(sum over i of |a_i|^2 / 6) * 2^(-2 s')`` against the quiescent
+``|w^H a|^2``, where s' is the beam's bank shift under the 12-bit rule. On
+1,024-spectrum windows the suppression is printed and not held, except in the
+design review cases, which hold -40 dB on the output summed over the eight
+beams.
 
 ``qh_ref_selftest.py`` runs the evaluation on an emulated 12-bit projector,
 which must pass, and on one with a damaged subspace, which must fail. The

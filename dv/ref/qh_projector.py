@@ -76,8 +76,9 @@ def project(w, q):
 
 
 def requantize(w_prime, shifts):
-    # the projector's 12-bit rule on weights in quiescent steps, as effective weights
+    # the projector's 12-bit rule on weights in quiescent steps, as effective weights and bank shifts
     out = np.zeros_like(w_prime)
+    banks = np.zeros(w_prime.shape[0], dtype=int)
     for b in range(w_prime.shape[0]):
         largest = max(np.abs(w_prime[b].real).max(), np.abs(w_prime[b].imag).max())
         bits = int(np.floor(largest * 256.0)).bit_length()
@@ -86,7 +87,8 @@ def requantize(w_prime, shifts):
         scaled = w_prime[b] * 2.0 ** (bank - shifts[b])
         parts = [np.clip(np.floor(part + 0.5), -2048, 2047) for part in (scaled.real, scaled.imag)]
         out[b] = (parts[0] + 1j * parts[1]) / 2.0**bank
-    return out
+        banks[b] = bank
+    return out, banks
 
 
 def live(meta):
@@ -169,12 +171,14 @@ def evaluate(args):
                   f"(eigh rank, alpha {args.alpha:g}, d {args.columns})")
 
     measured = None
+    fitted = None
     if args.probe_out:
         measured, residual, saturated, count = probe_weights(args.dir, args.stem, args.probe_out)
         print(f"  fitted {count} probe spectra: largest residual {residual:.2f} LSB, {saturated} saturated parts")
         if residual > 2.0 or saturated:
             print("  FAIL probe outputs are not one linear map (mixed banks or saturation)")
             ok = False
+        fitted = measured
 
     if args.readback:
         projected, bank_shifts = weight_file(args.readback)
@@ -212,8 +216,8 @@ def evaluate(args):
             if mismatch > 1e-3:
                 print("  FAIL delivered beams do not use the read-back projected weights")
                 ok = False
-        if measured is None:
-            measured = readback
+        # the fit error is close to the residual at these depths, so the committed bank itself is measured
+        measured = readback
 
     if measured is None:
         print("  no solver result to check")
@@ -226,9 +230,14 @@ def evaluate(args):
     suppression_ref = np.vectorize(db)(after_ref / before) if sources else np.zeros((8, 0))
 
     # the reference at 12 bits shows how much of a gap the weight format alone leaves
-    quantized = requantize(project(w, q), shifts)
+    quantized, quantized_banks = requantize(project(w, q), shifts)
     after_quantized = np.array([[abs(np.vdot(quantized[b], a)) ** 2 for a in sources] for b in range(8)])
     suppression_quantized = np.vectorize(db)(after_quantized / before) if sources else np.zeros((8, 0))
+
+    # one rounding draw can cancel by chance, so the mean rounding power of each cell is printed beside it
+    floor = np.array([[np.sum(np.abs(a) ** 2) / 6.0 * 2.0 ** (-2 * int(quantized_banks[b])) for a in sources]
+                      for b in range(8)])
+    rounding_floor = np.vectorize(db)(floor / before) if sources else np.zeros((8, 0))
 
     print("  beam  look gain dB   ref    diff | interferer power after/before dB, solver (ref)")
     gain_diff = np.zeros(8)
@@ -265,9 +274,13 @@ def evaluate(args):
                 if suppression[b, k] - suppression_ref[b, k] > EIGH_MARGIN_DB:
                     note = f", {suppression[b, k] - suppression_ref[b, k]:.1f} dB worse than the reference"
                 verdict = "FAIL" if not args.no_target else "not held"
+                fit = ""
+                if fitted is not None and fitted is not measured:
+                    fit = f", probe fit {db(abs(np.vdot(fitted[b], sources[k])) ** 2 / before[b, k]):.1f} dB"
                 print(f"  {verdict} beam {b} interferer {k} ({s['inr_db']} dB INR): {suppression[b, k]:.1f} dB, "
                       f"reference {suppression_ref[b, k]:.1f} dB{note} (reference at 12 bits "
-                      f"{suppression_quantized[b, k]:.1f} dB)")
+                      f"{suppression_quantized[b, k]:.1f} dB, rounding floor {rounding_floor[b, k]:.1f} dB at "
+                      f"bank shift {quantized_banks[b]}{fit})")
         worst = max(((b, k) for k in held for b in range(8)), key=lambda cell: suppression[cell])
         met = suppression[worst] <= SUPPRESSION_TARGET_DB
         ok &= met or args.no_target
@@ -275,7 +288,9 @@ def evaluate(args):
             b, k = worst
             print(f"MEASURED {name}.suppression_db {suppression[worst]:.1f} target {SUPPRESSION_TARGET_DB:.0f} "
                   f"{'met' if met else 'MISSED'} (worst beam {b}, interferer {k} at "
-                  f"{meta['interferers'][k]['inr_db']:g} dB INR, eigh {suppression_ref[worst]:.1f} dB)")
+                  f"{meta['interferers'][k]['inr_db']:g} dB INR, eigh {suppression_ref[worst]:.1f} dB, "
+                  f"eigh at 12 bits {suppression_quantized[worst]:.1f} dB, rounding floor "
+                  f"{rounding_floor[worst]:.1f} dB)")
 
     if report:
         b = int(np.argmax(np.abs(gain_diff)))
