@@ -233,6 +233,8 @@ inr10/25/40 one interferer at (0.02, 0.58), 10, 25 or 40 dB INR per element
 onset       one interferer at 30 dB that switches on halfway through the window
 near_pair   30 dB at (0.02, 0.58) and 24 dB at (0.04, 0.595)
 four        the near pair, 20 dB at (-0.45, 0.62) and 35 dB at (0.72, 0.31)
+four_wide   40 dB at (0.5, -0.06), 30 dB at (-0.5, -0.06), 20 dB at (0.74, -0.02)
+            and 10 dB at (-0.74, -0.02)
 dead        one interferer at 30 dB with inputs 5, 17 and 30 at zero
 zero        every sample zero
 zero_then   one all-zero window, then the 30 dB interferer
@@ -358,6 +360,9 @@ that misses a target is marked ``known-failure`` in its list.
      - long
    * - solver_four, solver_near_pair
      - the same checks with four interferers, and with the near pair
+     - long
+   * - solver_four_wide
+     - the same checks with four interferers spread over 10 to 40 dB INR
      - long
    * - solver_small_weights_4096
      - inr25 with weights of magnitude 128

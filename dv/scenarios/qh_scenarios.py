@@ -24,6 +24,7 @@ SCENARIOS = {
     "onset": dict(interferers=[(*NEAR, 30.0)], onset=0.5),
     "near_pair": dict(interferers=[(*NEAR, 30.0), (*PAIR, 24.0)]),
     "four": dict(interferers=[(*NEAR, 30.0), (*PAIR, 24.0), (-0.45, 0.62, 20.0), (0.72, 0.31, 35.0)]),
+    "four_wide": dict(interferers=[(0.5, -0.06, 40.0), (-0.5, -0.06, 30.0), (0.74, -0.02, 20.0), (-0.74, -0.02, 10.0)]),
     "dead": dict(interferers=[(*NEAR, 30.0)], dead=[5, 17, 30]),
     "zero": dict(interferers=[], zero=True),
     "zero_then_inr30": dict(interferers=[(*NEAR, 30.0)], zero_windows=1),

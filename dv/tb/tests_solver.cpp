@@ -270,6 +270,7 @@ QH_TEST(solver_inr10, 6000000) { null_one(h, Scenario{"inr10", 4096, 1, 0, "full
 QH_TEST(solver_inr25, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "full", 2, true}); }
 QH_TEST(solver_inr40, 6000000) { null_one(h, Scenario{"inr40", 4096, 1, 0, "full", 3, true}); }
 QH_TEST(solver_four, 6000000) { null_one(h, Scenario{"four", 4096, 1, 0, "full", 4, true}); }
+QH_TEST(solver_four_wide, 6000000) { null_one(h, Scenario{"four_wide", 4096, 1, 0, "full", 19, true}); }
 QH_TEST(solver_near_pair, 6000000) { null_one(h, Scenario{"near_pair", 4096, 1, 0, "full", 5, true}); }
 QH_TEST(solver_small_weights_4096, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}); }
 QH_TEST(solver_onset_4096, 6000000) { null_one(h, Scenario{"onset", 4096, 1, 0, "full", 17, true}); }
