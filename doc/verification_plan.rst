@@ -204,7 +204,8 @@ The model has its own self-test (``dv/model/qh_model_cov_test.cpp``), built with
 g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts and
 overruns, aborts and overruns on a slot's start and close spectra, every other
 spectrum lost, remaps, unmapped slots, the clip and stale rules and an N_int
-restart, each window against a direct sum over the spectra it captured. Given
+restart, each window against a direct sum over the spectra it captured. The
+windows the restart drops must add no outcome and no failure count. Given
 the repository root and a folder, it also compares one window with the sums
 numpy computes from the generator's own file.
 
@@ -355,6 +356,9 @@ that misses a target is marked ``known-failure`` in its list.
    * - cov_stale_unmapped
      - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
      - long
+   * - cov_restart_open
+     - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
+     - short
    * - solver_inr10, _inr25, _inr40
      - one interferer, 4,096-spectrum window: -40 dB in every beam, look gain within 0.5 dB of the reference, the invariant and the reference rank
      - long
@@ -447,7 +451,6 @@ Assumptions
 * A window's generation is the one on its start tag, and a remap that takes
   effect before the close is carried out makes the window short. The remap test
   also accepts a header carrying the generation at the close, and prints which.
-* Windows discarded by a restart raise the failure count of mapped slots.
 * The solver parameters are encoded as unsigned 8.8 for ``SOLVER_ALPHA`` and as
   0.16 fractions for ``SOLVER_TOLERANCE`` and ``SOLVER_COLLAPSE``. The tests use
   alpha 4, collapse 1/4096, tolerance 0, four columns and eight iterations.

@@ -146,14 +146,8 @@ void CovModel::count_failure(int slot) {
 }
 
 void CovModel::restart_schedule() {
-  for (int slot = 0; slot < kCovSlots; ++slot) {
-    SlotState& state = slots_[slot];
-    if (state.schedule_open) {
-      ++counters_.short_window;
-      if (slot_channel_[slot] >= 0) count_failure(slot);
-    }
-    state.schedule_open = false;
-  }
+  // open windows are dropped with no close and no outcome, so neither a counter nor a failure count moves
+  for (int slot = 0; slot < kCovSlots; ++slot) slots_[slot].schedule_open = false;
   nint_ = nint_written_;
   schedule_spectrum_ = 0;
   running_ = true;

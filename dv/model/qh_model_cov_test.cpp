@@ -260,8 +260,11 @@ void test_restart() {
   bench.model.write_nint(2048);
   for (unsigned n = 0; n < 2048 + 64 + 1; ++n) bench.spectrum(Fate::captured);
   CHECK(before == 15, "%zu closes before the change", before);
-  CHECK(bench.model.counters().short_window == 32, "%llu short after restart",
+  CHECK(bench.model.counters().short_window == 0, "%llu short after restart",
         (unsigned long long)bench.model.counters().short_window);
+  for (int slot = 0; slot < 32; ++slot)
+    CHECK(bench.model.failure_count(slot) == 0, "slot %d failures %u after restart", slot,
+          bench.model.failure_count(slot));
   CHECK(bench.closes.size() == before + 2, "%zu closes after the change", bench.closes.size() - before);
   for (size_t k = before; k < bench.closes.size(); ++k) {
     CHECK(bench.closes[k].slot == int(k - before), "close %zu slot %d", k, bench.closes[k].slot);

@@ -305,3 +305,42 @@ QH_TEST(cov_stale_unmapped, 4400000) {
            std::to_string(bench.model.failure_count(int(s))));
   }
 }
+
+// an N_int change in mid-window restarts the schedule with four windows open, under a stale limit of 1
+QH_TEST(cov_restart_open, 2600000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.stale_limit = 1;
+  setup.spectra = 600 + 3 * 33 + 1056 + 2;
+  setup.seed = 29;
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "restart_open"));
+  log_records(bench);
+  bench.start(SourceRate::full, setup.spectra);
+
+  if (!bench.wait_boundaries(600, 800000)) fail("stream stalled before spectrum 600");
+  h.step(100);
+  bench.write_nint(1056);
+
+  // the dropped windows must leave no outcome and no failure count behind
+  if (!bench.wait_boundaries(616, 40000)) fail("stream stalled after the N_INT write");
+  h.step(100);
+  expect(h, QH_CNT_OUTCOME_SHORT, 0, "CNT_OUTCOME_SHORT after the restart");
+  expect(h, QH_CNT_STALE_EVENTS, 0, "CNT_STALE_EVENTS after the restart");
+  expect(h, QH_STALE_SLOTS, 0, "STALE_SLOTS after the restart");
+  for (unsigned s = 0; s < 4; ++s) {
+    const uint32_t slot = h.axil.read(QH_SLOT_STATUS(s));
+    const unsigned failures = (slot & QH_SLOT_STATUS_FAIL_COUNT_MASK) >> QH_SLOT_STATUS_FAIL_COUNT_SHIFT;
+    if (failures != 0) fail("slot " + std::to_string(s) + " FAIL_COUNT " + std::to_string(failures) + " after the restart");
+  }
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  for (const qh_model::Close& close : bench.closes)
+    if (close.snapshots != 1056)
+      fail("model close of slot " + std::to_string(close.slot) + " has " + std::to_string(close.snapshots) +
+           " snapshots, expected a whole window of the new schedule");
+  if (bench.closes.size() != 4) fail(std::to_string(bench.closes.size()) + " closes in the model, expected 4");
+  if (summary.complete != 4) fail("expected 4 complete records");
+  final_checks(bench, summary);
+}
