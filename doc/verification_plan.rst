@@ -204,7 +204,8 @@ The model has its own self-test (``dv/model/qh_model_cov_test.cpp``), built with
 g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts and
 overruns, aborts and overruns on a slot's start and close spectra, every other
 spectrum lost, remaps, unmapped slots, the clip and stale rules and an N_int
-restart, each window against a direct sum over the spectra it captured. Given
+restart, each window against a direct sum over the spectra it captured. The
+windows the restart drops must add no outcome and no failure count. Given
 the repository root and a folder, it also compares one window with the sums
 numpy computes from the generator's own file.
 
@@ -233,6 +234,8 @@ inr10/25/40 one interferer at (0.02, 0.58), 10, 25 or 40 dB INR per element
 onset       one interferer at 30 dB that switches on halfway through the window
 near_pair   30 dB at (0.02, 0.58) and 24 dB at (0.04, 0.595)
 four        the near pair, 20 dB at (-0.45, 0.62) and 35 dB at (0.72, 0.31)
+four_wide   40 dB at (0.5, -0.06), 30 dB at (-0.5, -0.06), 20 dB at (0.74, -0.02)
+            and 10 dB at (-0.74, -0.02)
 dead        one interferer at 30 dB with inputs 5, 17 and 30 at zero
 zero        every sample zero
 zero_then   one all-zero window, then the 30 dB interferer
@@ -247,14 +250,19 @@ precision.
 ``dv/ref/qh_projector.py evaluate`` builds R from the window's exact sums,
 takes Q from ``numpy.linalg.eigh`` with the specification's rank rule
 (sigma^2 = (trace - sum of the top d eigenvalues)/(32 - d), rank = eigenvalues
-above 0 and above alpha sigma^2), and projects the quiescent weights. It fits
-the effective weights of each beam to the delivered probe outputs by least
-squares, then prints per beam the look-direction gain of the solver and of the
-reference, and for every interferer its power in the beam with the committed
-weights over its power with the quiescent weights, beside the same ratio for
-the reference. ||Q^H w'|| is computed from the read-back projected weights
-scaled by their bank shifts against ||w|| scaled by the channel shift, with Q
-from the reference subspace.
+above 0 and above alpha sigma^2), and projects the quiescent weights. The committed weights are the projected bank
+read back over the memory window, scaled by its bank shifts. It prints per beam
+the look-direction gain of the solver and of the reference, and for every
+interferer its power in the beam with the committed weights over its power
+with the quiescent weights, beside the same ratio for the reference.
+||Q^H w'|| is computed from the same read-back weights against ||w|| scaled by
+the channel shift, with Q from the reference subspace.
+
+The effective weights of each beam are also fitted to the delivered probe
+outputs by least squares. The fit must be one linear map without saturation
+(largest residual 2 LSB) and must agree with the read-back weights to 10^-3 of
+their largest part. It is not used for the ratios, because near -40 dB its own
+error is close to the residual being measured.
 
 The rank in ``SLOT_RESULT`` must equal the reference rank under the same alpha
 and d. This is held on every window the evaluation sees, short ones included,
@@ -267,7 +275,8 @@ line                              value                                         
 ================================= ============================================== ==============
 ``<test>.suppression_db``         the largest ratio over every beam and          -40 dB or less
                                   interferer, with its beam, interferer and the
-                                  reference's ratio in the same cell
+                                  reference's ratio, requantized ratio and
+                                  rounding floor in the same cell
 ``<test>.look_gain_vs_eigh_db``   the largest difference in look-direction gain  0.5 dB or less
                                   between committed weights and reference, with
                                   its beam
@@ -276,13 +285,18 @@ line                              value                                         
                                   reference rank
 ================================= ============================================== ==============
 
-Every cell that misses -40 dB is printed with the reference's ratio and with
-the ratio of the reference's w' requantized by the projector's 12-bit rule. A
-cell where the design is more than 3 dB worse than the reference is marked.
+Every cell that misses -40 dB is printed with the reference's ratio, with
+the ratio of the reference's w' requantized by the projector's 12-bit rule,
+with the probe-fitted ratio and with the expected rounding floor of the beam.
+A cell where the design is more than 3 dB worse than the reference is marked.
 The requantized figure shows how much of such a gap the 12+12-bit weight
-format leaves on its own. On 1,024-spectrum windows the suppression is printed
-and not held, except in the design review cases, which hold -40 dB on the
-output summed over the eight beams.
+format leaves on its own. It is one rounding draw and can land in a lucky
+cancellation, so the floor gives the mean rounding power
+``(sum over i of |a_i|^2 / 6) * 2^(-2 s')`` against the quiescent
+``|w^H a|^2``, where s' is the beam's bank shift under the 12-bit rule. On
+1,024-spectrum windows the suppression is printed and not held, except in the
+design review cases, which hold -40 dB on the output summed over the eight
+beams.
 
 ``qh_ref_selftest.py`` runs the evaluation on an emulated 12-bit projector,
 which must pass, and on one with a damaged subspace, which must fail. The
@@ -342,11 +356,17 @@ that misses a target is marked ``known-failure`` in its list.
    * - cov_stale_unmapped
      - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
      - long
+   * - cov_restart_open
+     - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
+     - short
    * - solver_inr10, _inr25, _inr40
      - one interferer, 4,096-spectrum window: -40 dB in every beam, look gain within 0.5 dB of the reference, the invariant and the reference rank
      - long
    * - solver_four, solver_near_pair
      - the same checks with four interferers, and with the near pair
+     - long
+   * - solver_four_wide
+     - the same checks with four interferers spread over 10 to 40 dB INR
      - long
    * - solver_small_weights_4096
      - inr25 with weights of magnitude 128
@@ -431,7 +451,6 @@ Assumptions
 * A window's generation is the one on its start tag, and a remap that takes
   effect before the close is carried out makes the window short. The remap test
   also accepts a header carrying the generation at the close, and prints which.
-* Windows discarded by a restart raise the failure count of mapped slots.
 * The solver parameters are encoded as unsigned 8.8 for ``SOLVER_ALPHA`` and as
   0.16 fractions for ``SOLVER_TOLERANCE`` and ``SOLVER_COLLAPSE``. The tests use
   alpha 4, collapse 1/4096, tolerance 0, four columns and eight iterations.
