@@ -1,26 +1,55 @@
 Known issues
 ============
 
-Each line below is a feature not yet built, a target not yet met or not yet
-measured, a failing test, or a weakness found by reasoning or by a probe. None
-of them fails CI. Each is kept until it is fixed.
+Each line below is a target not yet met or not yet measured, a failing test,
+or a weakness found by reasoning or by a probe. None of them fails CI. Each is
+kept until it is fixed. Every feature of the first release is built.
 
-Features not built
-------------------
+Failing tests
+-------------
+
+The 4,096-spectrum runs hold the suppression target for every beam and every
+interferer on its own, measured from the committed bank read back over the
+memory window. The four runs below miss it in some cells and are listed as
+known failures in ``dv/tb/tests_long.list``. In every one the double-precision
+projector built on numpy.linalg.eigh misses the same worst cell before any
+rounding, because the estimate from 4,096 snapshots leaves a residual that is
+large against quiescent sidelobes already 30 to 95 dB below the main lobe.
+Where the design is more than 3 dB short of that projector, its weights before
+rounding were found within 1.3 dB of it, and the loss is the rounding to 12+12
+bits. The design's subspace was within a sine angle of 5e-5 of the
+eigenvectors of its own block-floating-point triangle in the cases examined.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Item
-     - Reason
-   * - Periodic statistics export
-     - The AXI4 write side carries covariance records only. The statistics
-       record and its registers are not designed yet.
-   * - Active bank readback
-     - Software can read both projected banks through the memory window but
-       cannot read which bank a slot is using. The slot status word does not
-       carry it.
+   * - Test
+     - Result
+   * - ``solver_inr10``
+     - One interferer at 10 dB INR misses -40 dB in beams 0, 3, 4 and 7,
+       worst -34.2 dB (beam 4) against -34.9 dB for the double-precision
+       projector.
+   * - ``solver_near_pair``
+     - Interferer 1 of the near pair misses in beams 3 and 7, worst -35.5 dB
+       (beam 7) against -34.6 dB for the double-precision projector.
+   * - ``solver_four``
+     - Four interferers at 20 to 35 dB INR miss in 8 cells. The worst is
+       +24.1 dB (beam 7, interferer 2, double-precision projector +21.7 dB),
+       where the quiescent sidelobe toward that interferer is about -95 dB,
+       so a 40 dB drop from it cannot be reached with 12-bit weights. Five
+       cells are 3 to 6 dB worse than the double-precision projector, and in
+       one (beam 3, interferer 3) that projector meets the target. Rank 4
+       matches.
+   * - ``solver_four_wide``
+     - Four interferers at 40, 30, 20 and 10 dB INR. The 10 dB interferer
+       misses in five beams, worst -36.6 dB (beam 2) against -37.7 dB for the
+       double-precision projector, with a rounding floor of -62.6 dB. Every
+       cell of the other three meets the target (worst -48.1 dB).
+   * - ``solver_dead_elements_4096``
+     - Beam 7 gives -28.5 dB against -34.8 dB for the double-precision
+       projector. That projector's weights rounded by the same rule give
+       -28.5 dB.
 
 Checks not run or not in CI
 ---------------------------
@@ -32,48 +61,29 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - Not run, so there are no post-layout slack, DRC or routing figures and
-       no gate-level run of a synthesized netlist from X in Icarus. It stays
-       outside the per-landing CI by design.
-   * - ``make synth`` at full size
-     - Started, but ABC mapping of the whole ``qh_top`` had not finished after
-       about an hour and the run was stopped. Every unit was synthesized and
-       timed on its own (``make -C syn synth-unit``), and the full-size storage
-       count was taken from the elaborated ``QH_ASAP7`` design.
+     - Not every unit has been through layout yet. The units that have, and
+       their figures, are in the synthesis document, section Layout.
+   * - ``make synth`` at full size and ``make gate``
+     - See the synthesis document for the state of the full-size run and the
+       gate-level checks.
    * - Hold at unit inputs
-     - Unit-level timing shows hold failures of up to 30 ps from input ports
-       straight to macro pins (``qh_wstore``, ``qh_bfp``, ``qh_mgs``,
-       ``qh_ingest``), because the macros need 50 ps of hold against the 20 ps
-       minimum input delay. Inside ``qh_top`` these pins are driven by flops,
-       and hold repair in layout is expected to add the delay, which has not
-       been checked because layout was not run.
-   * - Coverage cover points
-     - ``make coverage`` measures lines and branches (98.3% and 96.1% in
-       total). The verification plan has no cover points and the RTL has no
-       covergroups yet, so none are measured. ``qh_regs`` on its own reaches
-       88.7% of its branches.
+     - Unit-level timing before placement shows hold failures of up to 30 ps
+       from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
+       ``qh_mgs``, ``qh_ingest``). Hold repair in layout is expected to add
+       the delay, which is checked only for the units laid out so far.
+   * - Cover points with no test
+     - ``make coverage`` reports every SVA cover point. The points still
+       waived with the reason "no test yet" are listed in
+       ``dv/coverage/cover_waivers.txt``.
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.
        Unbounded attempts did not finish within 15 minutes.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - State
-   * - Interferer suppression per beam
-     - Measured on the output summed over the eight beams, every case meets
-       40 dB (``make test-long``). Beam by beam it is missed at 10 dB INR in
-       four beams (worst -34.3 dB) and with four interferers in up to four
-       beams, two of which rise above quiescent for the third interferer. The
-       double-precision projector built on numpy.linalg.eigh misses about the
-       same beams, because 4,096 snapshots bound the subspace estimate, so the
-       figure is held to the summed output.
+   * - Export ``axi`` proof time
+     - Since statistics records share the write channel, the ``axi`` task of
+       ``qh_dma_export`` took 788 s of its 900 s ``FORMAL_TIMEOUT`` on a
+       heavily loaded machine. A busy CI machine can time it out, which fails
+       ``make formal``.
 
 Weaknesses
 ----------
@@ -103,8 +113,21 @@ Weaknesses
        scale needs its largest w' element before any row is written, and it
        takes 1,693 cycles at rank 4 against about 1,100 in the architecture's
        budget. The close-to-commit target is still met.
-   * - Noise columns at high INR
-     - At 40 dB INR the columns beyond the interference rank drift towards
-       the interferer as the iterations go on and two of four collapse by the
-       last iteration. Rank and null are right, but suppression is 9 dB short
-       of the double-precision projector (-69.1 against -78.2 dB).
+   * - Null depth at high INR
+     - At 40 dB INR the worst beam is 11 dB short of the double-precision
+       projector (-52.3 against -63.3 dB) while meeting the target. Columns
+       beyond the rank do not enter the projection, and the gap is the 12-bit
+       rounding of the weights, because the same projector rounded by the
+       same rule gives -52.3 dB.
+   * - Statistics collision in one cycle
+     - A statistics record and a covariance export that come due in one cycle
+       cannot be told apart at the ports from a statistics record that comes
+       due just after the covariance record started, so
+       ``stats_export_collisions`` checks one record per close and a single
+       switch point instead of the cycle itself. The ``c_stats_skip_busy``
+       cover point counts both.
+   * - Statistics beat read path
+     - The statistics writer reads each beat from the copies in
+       ``qh_ingest`` and ``qh_sched`` through multiplexers of up to 32 ways,
+       flop to flop across unit boundaries in one cycle. The path has not
+       been timed in a full-size synthesis.
