@@ -9,6 +9,7 @@ dv/tb/cov_bench.cpp
 dv/tb/tests_cov.cpp
 dv/tb/tests_solver.cpp
 dv/tb/tests_review.cpp
+dv/tb/tests_close.cpp
 dv/model/qh_model_beam.cpp
 dv/model/qh_model_cov.cpp
 dv/tb/tests_regs.cpp

@@ -350,10 +350,10 @@ void setup_repeat(Harness& h, SolverRun& run) {
   run.configure();
 }
 
-uint64_t commit_boundary(Harness& h) {
+uint64_t commit_boundary(Harness& h, const Scenario& scenario = kRepeat) {
   uint64_t first = 0;
   {
-    SolverRun run(h, kRepeat);
+    SolverRun run(h, scenario);
     setup_repeat(h, run);
     run.start();
     run.finish();
@@ -366,8 +366,9 @@ uint64_t commit_boundary(Harness& h) {
 }
 
 // slot 0 moves from channel 77 to channel 180, and the move takes effect at the given boundary
-void remap_against_commit(Harness& h, uint64_t remap_boundary, const char* name) {
-  SolverRun run(h, kRepeat);
+void remap_against_commit(Harness& h, uint64_t remap_boundary, const char* name,
+                          const Scenario& scenario = kRepeat) {
+  SolverRun run(h, scenario);
   setup_repeat(h, run);
   run.start();
   if (!run.bench.wait_boundaries(remap_boundary, 2000000)) fail("stream stalled");
@@ -406,6 +407,14 @@ QH_TEST(solver_remap_at_commit, 3200000) {
 QH_TEST(solver_remap_in_flight, 3200000) {
   const uint64_t first = commit_boundary(h);
   remap_against_commit(h, 1024 + (first - 1024) / 2, "remap while the solve is in flight");
+}
+
+// at rank 4 the projector runs longer than a full-rate spectrum, so the boundary before the commit
+// boundary always falls inside it
+QH_TEST(solver_remap_projection, 3200000) {
+  const Scenario four{"four", 1024, 1, 0, "full", 20};
+  const uint64_t first = commit_boundary(h, four);
+  remap_against_commit(h, first - 1, "remap while the projector runs", four);
 }
 
 // a weight load to the nulled channel issued in the spectrum before the commit, while the projector holds it
@@ -453,3 +462,46 @@ QH_TEST(solver_drops_pending, 1600000) {
   if (h.checker.dropped() != dropped) fail("checker counted " + std::to_string(h.checker.dropped()) + " drops");
   run.evaluate();
 }
+
+namespace {
+
+// every spectrum from two after the close to four before the probe is cut at channel 250, so the
+// commit request lands in an aborted spectrum whichever one it is
+void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
+  SolverRun run(h, Scenario{"inr25", 1024, 1, 0, "full", seed});
+  const uint64_t first_abort = run.window_end + 2;
+  const uint64_t last_abort = run.probe_first - 4;
+  for (uint64_t spectrum = first_abort; spectrum <= last_abort; ++spectrum) run.bench.aborts[spectrum] = {kind, 250};
+  run.load_weights();
+  run.configure();
+  run.start();
+  run.finish();
+  run.check_records();
+
+  const uint64_t first = run.report_latency(false);
+  if (first <= first_abort || first > last_abort + 1)
+    fail("first spectrum on new weights " + std::to_string(first) + " lies outside the aborted run " +
+         std::to_string(first_abort) + ".." + std::to_string(last_abort));
+  run.read_projected();
+  run.check_held_outputs();
+  if (h.checker.aborted() < last_abort - first_abort + 1)
+    fail("checker saw " + std::to_string(h.checker.aborted()) + " aborted spectra");
+  for (const BeamChecker::VersionSwitch& change : h.checker.switch_log)
+    if (change.channel == kChannel)
+      h.log("channel " + std::to_string(kChannel) + " switched to version " + std::to_string(change.to) +
+            " at spectrum " + std::to_string(change.spectrum));
+
+  const uint32_t status = read_status(h);
+  if (!(status & QH_SLOT_STATUS_USE_PROJECTED_MASK)) fail("slot does not use projected weights");
+  const unsigned active = (status & QH_SLOT_STATUS_ACTIVE_BANK_MASK) >> QH_SLOT_STATUS_ACTIVE_BANK_SHIFT;
+  if (active != run.bank)
+    fail("ACTIVE_BANK " + std::to_string(active) + ", the probe outputs come from bank " + std::to_string(run.bank));
+  if (h.axil.read(QH_CNT_COMMITS_APPLIED) != 1) fail("expected one applied commit");
+  run.evaluate();
+}
+
+}  // namespace
+
+QH_TEST(solver_abort_sos_pending, 1600000) { abort_while_pending(h, Abort::early_sos, 21); }
+
+QH_TEST(solver_abort_channel_pending, 1600000) { abort_while_pending(h, Abort::channel_error, 22); }
