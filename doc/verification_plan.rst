@@ -124,6 +124,9 @@ Tests
    * - drop_held_beat_fill
      - back-to-back spectra at one beat a cycle with ready low after k beats of the first and for all of the second: k = 512 and 513 admit with the FIFO exactly full, k = 511 and 0 drop, TLAST never lost
      - admission limit, 512 beats taken
+   * - drop_fill_gap
+     - the same with k = 510 back to back, which drops, and with a 32-cycle gap between the spectra so that the hold is empty at the second's first beat: k = 513 and 512 admit, k = 511 drops
+     - drops as given by the admission rule
    * - weight_load_traffic
      - loads of random channels, half on four hot channels, under traffic at 2/3 random duty with 90% ready and 30% stalls on every AXI4 channel, ring and weight sets above 4 GB, per channel atomic weights and shift, each channel ending on its newest set, weight groups counted
      - loads landing under traffic, 100
@@ -336,6 +339,9 @@ that misses a target is marked ``known-failure`` in its list.
    * - cov_export_stall
      - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete
      - short
+   * - cov_export_busy
+     - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete
+     - short
    * - cov_remap_short
      - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact
      - short
@@ -386,6 +392,15 @@ that misses a target is marked ``known-failure`` in its list.
      - short
    * - solver_drops_pending
      - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank
+     - short
+   * - solver_remap_projection
+     - four interferers at one beat a cycle, so the rank-4 projector outlasts a spectrum, and the move of solver_remap_at_commit taking effect one boundary before the commit boundary: commit discarded, both channels on quiescent weights throughout
+     - short
+   * - solver_abort_sos_pending, solver_abort_channel_pending
+     - every spectrum from the second after the close to the fourth before the probe cut at channel 250 by an early sos, or by a channel error, so that the commit is pending at an abort: outputs bit-exact with one bank per spectrum, the first spectrum on new weights inside the aborted run, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied
+     - short
+   * - close_outcome_pairs
+     - one close of every slot at the nominal rate with SOLVER_MAX_ITER 47, slots unmapped, moved in mid window, moved at the boundary after the window, or clipping on every snapshot under a clip limit of 16: close outcomes in the planned order, outcome counters and LAST_OUTCOME of every slot as modelled, 32 exact records
      - short
 
 Long runs in CI
@@ -805,7 +820,8 @@ before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
 The third column names the tests that reached each point in the run recorded
-in that section, or says why none does. A point without a test is
+in that section, or says why none does. Points reached only by tests added
+after that run are marked as not yet confirmed by a coverage run. A point without a test is
 listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
 
 .. list-table::
@@ -827,15 +843,14 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
      - cov_remap_short
    * - ``c_close_stale_gen``
      - ``qh_top_checker``
-     - no test yet. It needs a remap that takes effect at the boundary right
-       after the window's last spectrum.
+     - close_outcome_pairs, with six slots moved at the boundary right after
+       the window's last spectrum
    * - ``c_close_clipped``
      - ``qh_top_checker``
      - irq_sources
    * - ``c_close_overrun``
      - ``qh_top_checker``
-     - no test yet. It needs a close while a solve is in flight, for example
-       with ``SOLVER_MAX_ITER`` high enough that a solve outlasts P spectra.
+     - close_outcome_pairs
    * - ``c_<first>_then_<second>``, 36 points over the six outcomes above
      - ``qh_top_checker``
      - solved then solved (the cov tests), solved then unmapped and unmapped
@@ -843,7 +858,9 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
        (cov_stale_unmapped, review_collapse_rank,
        solver_zero_then_interferer), unmapped then short and short then
        solved (cov_remap_short), solved then clipped and clipped then clipped
-       (irq_sources). The other 28 have no test yet.
+       (irq_sources). close_outcome_pairs plans the other 28 in one pass.
+       Solved then solved cannot follow there, because its solve is made
+       long enough to meet the next two closes.
    * - ``c_close_start_pending``
      - ``qh_top_checker``
      - a close mark and a start mark of one slot pending together in
@@ -859,8 +876,8 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
        the solve: solver_remap_in_flight
    * - ``c_remap_projection``
      - ``qh_top_checker``
-     - the same while the projector runs, before its commit request. No test
-       yet.
+     - the same while the projector runs, before its commit request:
+       solver_remap_projection
    * - ``c_remap_commit_pending``
      - ``qh_top_checker``
      - a remap of the slot whose commit is pending, at the boundary that
@@ -872,11 +889,11 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
    * - ``c_abort_sos_commit_pending``
      - ``qh_top_checker``
      - a commit pending at an abort by early sos, whose own boundary decides
-       it. No test yet.
+       it: solver_abort_sos_pending
    * - ``c_abort_channel_commit_pending``
      - ``qh_top_checker``
      - a commit pending at an abort by a channel error, after which it waits
-       for the next sos. No test yet.
+       for the next sos: solver_abort_channel_pending
    * - ``c_fill_below_hold_empty``, ``c_fill_below_hold_full``,
        ``c_fill_at_hold_empty``, ``c_fill_at_hold_full``,
        ``c_fill_above_hold_empty``, ``c_fill_above_hold_full``
@@ -884,11 +901,13 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
      - FIFO count of 511, 512 or 513 when the first beat of a spectrum reaches
        admission, with the serializer's hold register empty or full. The
        spectrum is admitted when count plus hold is at most 512.
-       drop_held_beat_fill reaches 511 and 512 with the hold full, and the
-       other four have no test yet.
+       drop_held_beat_fill reaches 511 and 512 with the hold full, and
+       drop_fill_gap reaches 513 with the hold full and all three with the
+       hold empty.
    * - ``c_export_skip_busy``
      - ``qh_top_checker``
-     - a covariance export due while the write side is busy. No test yet.
+     - a covariance export due while the write side is busy:
+       cov_export_busy
    * - ``c_export_skip_timeout``
      - ``qh_top_checker``
      - a first address not accepted within ``AW_TIMEOUT``: cov_export_stall

@@ -473,7 +473,7 @@ QH_TEST(drop_long_stall, 2000000) {
 
 // output fifo fill exactly at the admission limit while the previous spectrum's last beat may
 // still be held: ready stops after k beats of spectrum A and stays low for all of spectrum B
-static void held_fill_case(Harness& h, unsigned consumed, bool admit) {
+static void held_fill_case(Harness& h, unsigned consumed, bool admit, unsigned gap = 0) {
   h.sink.set_always_ready();
   h.sink.stall(false);
   h.source.set_rate(SourceRate::full);
@@ -487,6 +487,10 @@ static void held_fill_case(Harness& h, unsigned consumed, bool admit) {
   });
   uint64_t dropped_before = h.checker.dropped();
   h.source.push_spectrum(random_spectrum(h.rng()));
+  if (gap) {
+    require(h.wait([&] { return h.source.queued() == 0; }, 10000), "input not taken");
+    h.step(gap);
+  }
   h.source.push_spectrum(random_spectrum(h.rng()));
   require(h.wait([&] { return h.source.queued() == 0; }, 10000), "input not taken");
   h.step(200);
@@ -514,6 +518,18 @@ QH_TEST(drop_held_beat_fill, 2000000) {
   held_fill_case(h, 0, false);
   check_output_counters(h);
   h.measure("held_fill_admit_limit", 512, "512", true);
+}
+
+// the same limit one beat further, and with a gap in the input so that the hold is empty when the
+// next spectrum's first beat arrives
+QH_TEST(drop_fill_gap, 2000000) {
+  start_ring(h);
+  load_channels(h, all_channels());
+  held_fill_case(h, 510, false);
+  held_fill_case(h, 513, true, 32);
+  held_fill_case(h, 512, true, 32);
+  held_fill_case(h, 511, false, 32);
+  check_output_counters(h);
 }
 
 // weight loads under traffic: per channel all old or all new weights and shift in a spectrum

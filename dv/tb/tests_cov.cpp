@@ -242,6 +242,34 @@ QH_TEST(cov_export_stall, 1400000) {
   final_checks(bench, summary);
 }
 
+// the write channel almost stopped from slot 0's close until after slot 1's, so slot 1's export
+// comes due while slot 0's record still holds the write side
+QH_TEST(cov_export_busy, 1800000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.spectra = 3 * 32 + 1024 + 2;
+  setup.seed = 23;
+  const uint64_t close0 = 1024, close1 = 1024 + 32;
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "export_busy"));
+  log_records(bench);
+  bench.on_boundary = [&](uint64_t boundary) {
+    if (boundary == close0) h.memory.set_stalls(AxiStalls{0, 0, 0.999, 0, 0});
+    if (boundary == close1 + 4) h.memory.set_stalls(AxiStalls{});
+  };
+  bench.start(SourceRate::nominal_regular, setup.spectra);
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  if (summary.truncated != 1) fail(std::to_string(summary.truncated) + " truncated records, expected 1 (slot 0)");
+  if (summary.unmatched_due != 1) fail(std::to_string(summary.unmatched_due) + " exports missing, expected 1 (slot 1)");
+  if (summary.complete != 2) fail(std::to_string(summary.complete) + " complete records, expected 2");
+  for (const SeenRecord& record : bench.records)
+    if (record.slot == 1) fail("slot 1 export was started although the write side was busy");
+  final_checks(bench, summary);
+}
+
 // slot 2 moves to another channel and slot 1 is unmapped in mid-window
 QH_TEST(cov_remap_short, 1400000) {
   CovSetup setup;
