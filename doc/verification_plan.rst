@@ -820,8 +820,12 @@ before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
 The third column names the tests that reached each point in the run recorded
-in that section, or says why none does. Points reached only by tests added
-after that run are marked as not yet confirmed by a coverage run. A point without a test is
+in that section, or says why none does. Six tests came after that run
+(solver_remap_projection, solver_abort_sos_pending,
+solver_abort_channel_pending, close_outcome_pairs, drop_fill_gap and
+cov_export_busy). They were run alone on the coverage build, all passing, and
+every point named for them below was hit in that run. The full
+``make coverage`` has not been repeated with them. A point without a test is
 listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
 
 .. list-table::
@@ -914,7 +918,9 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
    * - ``c_export_skip_both``
      - ``qh_top_checker``
      - both skips in one cycle, where the busy skip is reported a cycle
-       later. No test yet.
+       later. No test yet. A test must place a first-address time-out in
+       the cycle in which another export comes due, for example by setting
+       ``AW_TIMEOUT`` from the record timing of a first run.
    * - ``c_stats_skip_busy``
      - ``qh_top_checker``
      - a statistics record due while the write side carries a record, or due
@@ -947,7 +953,10 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
      - a column dropped by the collapse test in the Gram-Schmidt pass.
        Columns 1 to 3 are reached by the solver unit testbench and the
        one-interferer solver tests. Column 0 has no projection to lose, so it
-       collapses only when R v_0 = 0 for a nonzero R. No test yet.
+       collapses only when R v_0 = 0 for a nonzero R. No test yet. Because
+       the warm-start store is read-only to the host, a test needs a window
+       whose covariance is zero along the first column kept by the slot's
+       previous solve.
    * - ``c_rank0`` to ``c_rank4``
      - ``qh_mgs_checker``
      - the rank handed to the projector. All five are reached by the solver
