@@ -20,7 +20,7 @@ constexpr unsigned kClipLimit = 16;
 constexpr unsigned kLongSolveIterations = 47;
 constexpr uint64_t kBusySpectra = 80;
 
-// slot k's channel; columns from 32 up are spare channels for remaps
+// slot k's channel, with columns from 32 up kept as spare channels for remaps
 unsigned channel_of(unsigned column) { return (37 * column + 11) % kChannels; }
 
 void expect(Harness& h, uint32_t address, uint64_t expected, const char* name) {
