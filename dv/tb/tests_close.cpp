@@ -125,7 +125,6 @@ QH_TEST(close_outcome_pairs, 3800000) {
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
 
-  // outcomes in close order against the plan
   // a remap at the boundary after the window shows in the model as a short close
   std::string seen, expected;
   for (const qh_model::Close& close : bench.closes) seen += outcome_letter(close.outcome);
