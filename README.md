@@ -30,10 +30,11 @@ channel's own array covariance and projects them out of the beam weights.
   Gram-Schmidt on two pipelined 18x18 complex MACs, rank decision against the
   noise eigenvalue, warm start per slot, projection w' = w - Q(Q^H w) with
   per-beam requantization, and a bank switch at a spectrum boundary.
-- Host weight loads from a descriptor ring and per-slot covariance export over
-  AXI4, control and status over AXI4-Lite.
-
-Periodic statistics export is not built; see the known-issues list.
+- Host weight loads from a descriptor ring, per-slot covariance export and
+  periodic statistics records (counters, clip counters, and each slot's state,
+  rank and eigenvalue estimates, all captured at one spectrum boundary) over
+  AXI4, control and status over AXI4-Lite, with each slot's active weight bank
+  readable in its status word.
 
 ## Layout
 
@@ -56,8 +57,10 @@ same benches and list with coverage on, `make formal` the SymbiYosys proofs,
 and `make mutants` the mutation table. `make synth`, `make storage` and
 `make pnr` run the ASAP7 flow (see the synthesis document).
 
-The test command of this repository is `make ci` (lint, elab, coverage,
-formal and the mutants of the units in `dv/mutants/ci_units`), which `.ci/run`
+The test command of this repository is `make ci` (lint, elab, coverage with
+its cover point report, formal side by side with the 4,096-spectrum runs of
+`make test-long`, and the mutants of the units in `dv/mutants/ci_units`),
+which `.ci/run`
 calls after installing what is missing.
 
 The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
@@ -66,21 +69,26 @@ OpenROAD flow scripts with the ASAP7 platform.
 
 ## Measured results
 
-| figure | target | measured | make target |
+| figure | target | measured | make target (run) |
 |---|---|---|---|
 | dropped spectra, 1,000 spectra at full input rate, output ready 80% random | 0 | 0 | `make test` (rate_random_ready) |
 | dropped spectra, output ready low in bursts of up to 700 cycles at 80% | 0 | 0 | `make test` (rate_ready_bursts) |
-| window close to first spectrum on new weights, rank 4, 8 iterations | 40,000 cycles | 26,112 | `make test` (solver_latency) |
-| interferer power at the beam output from quiescent, summed over the 8 beams, 1 interferer at 10 / 25 / 40 dB INR, 4,096-spectrum window | -40 dB | -48.1 / -63.0 / -69.1 dB | `make test-long` (solver_inr10, solver_inr25, solver_inr40) |
-| the same, four interferers, worst interferer | -40 dB | -46.5 dB | `make test-long` (solver_four) |
-| look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB | `make test-long` |
+| window close to first spectrum on new weights, rank 4, 8 iterations | 40,000 cycles | 27,648 | `make test` (solver_latency) |
+| interferer power from quiescent, worst beam, 1 interferer at 10 / 25 / 40 dB INR | -40 dB | -34.2 / -43.3 / -52.3 dB (double-precision projector -34.9 / -42.7 / -63.3) | `make test-long` (solver_inr10, solver_inr25, solver_inr40) |
+| the same, worst beam and interferer, two interferers from nearly one direction | -40 dB | -35.5 dB (-34.6) | `make test-long` (solver_near_pair) |
+| the same, four interferers at 20 to 35 dB INR | -40 dB | +24.1 dB (+21.7) | `make test-long` (solver_four) |
+| the same, four interferers at 10 to 40 dB INR | -40 dB | -36.6 dB (-37.7) | `make test-long` (solver_four_wide) |
+| the same, interferer switching on mid-window / dead elements / small quiescent weights | -40 dB | -48.1 / -28.5 / -45.6 dB (-48.5 / -34.8 / -41.6) | `make test-long` (solver_onset_4096, solver_dead_elements_4096, solver_small_weights_4096) |
+| rank against the double-precision projector under the same threshold rule | equal | equal in all nine runs | `make test-long` |
+| look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB in all nine runs | `make test-long` |
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +61 ps worst (qh_mvu), every unit met | `make -C syn synth-unit` |
-| on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 | `make storage` |
+| on-chip storage from the instantiated memories | 3,400,000 bits | 3,361,664 | `make storage` |
 | line and branch coverage of the RTL | 90% | 98.3% and 96.1% | `make coverage` |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 
-Suppression is measured on the beam output summed over the eight beams.
-Beam by beam, the 40 dB figure is missed in some beams at 10 dB INR and with
-four interferers, and the double-precision projector misses about the same
-beams; see the known-issues list.
+Suppression is measured for every beam and every interferer on its own, from
+the committed bank read back over the memory window, and each figure in
+brackets is the double-precision projector built on numpy.linalg.eigh on the
+same window. The runs that miss -40 dB are listed in the known-issues list
+with their reasons. `make ci` runs all nine 4,096-spectrum runs.
