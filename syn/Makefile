@@ -4,7 +4,11 @@ SHELL := /bin/bash
 REPO_ROOT := $(abspath ..)
 WORK ?= $(REPO_ROOT)/build/syn
 UNIT ?= bf
-PNR_UNITS ?= sched regs dma bfp
+PNR_UNITS ?= sched dma regs bfp mgs proj ingest \
+             bf_cmac bf_tree bf_acc bf_scale bf_out \
+             acm_ctrl acm_rdport acm_load \
+             mvu_lane mvu_file mvu_seq mvu_tri mvu_norm \
+             wstore_bank wstore_stage wstore_host
 STORAGE_TARGET := 3400000
 
 # yosys-abc writes its scratch files under TMPDIR
@@ -12,7 +16,7 @@ export TMPDIR := /tmp
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)
 
-.PHONY: synth synth-unit storage pnr
+.PHONY: synth synth-unit storage pnr pnr-report
 
 synth:
 	$(MAKE) synth-unit UNIT=top
@@ -28,7 +32,16 @@ storage:
 	python3 storage.py $(WORK)/storage/qh_top.json $(STORAGE_TARGET) | tee $(WORK)/storage/storage.txt
 
 # layout is a release step and stays out of CI
+# a design that stops in the flow gets no signoff report, so the table fails
+# it rather than read an older run
 pnr:
-	for unit in $(PNR_UNITS); do \
-	  $(ORFS) UNIT=$$unit finish; \
+	for design in $(PNR_UNITS); do \
+	  rm -f $(WORK)/reports/asap7/qh_$$design/base/6_signoff.rpt; \
+	  $(ORFS) UNIT=$${design%%_*} PNR_DESIGN=qh_$$design finish && \
+	  $(ORFS) UNIT=$${design%%_*} PNR_DESIGN=qh_$$design run \
+	    RUN_SCRIPT=$(CURDIR)/pnr_signoff.tcl RUN_LOG_NAME_STEM=6_signoff || true; \
 	done
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 pnr_report.py $(WORK) $(addprefix qh_,$(PNR_UNITS))

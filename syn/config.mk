@@ -42,3 +42,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# layout
+# make pnr names the module laid out in PNR_DESIGN, and a sub-unit of a large
+# unit is read from the file list of its unit
+ifdef PNR_DESIGN
+export DESIGN_NAME = $(PNR_DESIGN)
+endif
