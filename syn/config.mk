@@ -49,3 +49,7 @@ export GDS_ALLOW_EMPTY = fake.*
 ifdef PNR_DESIGN
 export DESIGN_NAME = $(PNR_DESIGN)
 endif
+
+# hold repair after clock tree synthesis and after global routing
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/pnr_hold.tcl
