@@ -23,8 +23,9 @@ command                  result
                          timed at WC and BC
 ``make storage``         on-chip storage counted from the ``QH_ASAP7``
                          netlist against 3,400,000 bits
-``make pnr``             the stock flow through routing and the final report
-                         for the units in ``PNR_UNITS``
+``make pnr``             the stock flow through routing, the final report and
+                         the signoff table for the designs in ``PNR_UNITS``
+``make pnr-report``      the signoff table again from the last layout run
 ======================== =====================================================
 
 ``make pnr`` is a release step and is not part of CI. The flow reports land in
@@ -159,6 +160,125 @@ The total is within the limit of 3,400,000 bits. The staging shift word
 counted, which is why the total is 32 bits below the memory table of the
 Quahog-RFI architecture.
 
+Layout
+------
+
+``make pnr`` takes each design in ``PNR_UNITS`` through the stock flow to its
+final report with the same config and SDC as synthesis, at 600 MHz with the
+minimum and maximum port delays above. ``syn/pnr_signoff.tcl`` then loads the
+routed database with its extracted parasitics and writes
+``6_signoff.rpt``, and ``syn/pnr_report.py`` prints one row per design from
+that report, the router's DRC report and the synthesis statistics. A design
+meets the layout criteria when every net is routed, the router leaves no DRC
+violation, and the worst setup and hold slack are zero or more at WC and at
+BC. The table fails on a missing report, a missing figure, an unparsed line
+or a missed criterion. A design whose flow stops gets no signoff report, so
+it fails rather than show an older run.
+
+A design is named after its module without the prefix. A unit (``sched``) is
+laid out whole. A sub-unit (``bf_cmac``) is read from the file list of its
+unit with the sub-module as the top and its interface ports flattened, as
+for the units, so no RTL change is needed.
+
+Sizes and splits
+~~~~~~~~~~~~~~~~
+
+Units up to 40,000 cells are laid out whole, and so are ``qh_proj`` and
+``qh_ingest``, which are only just above that line. The four large units
+are laid out as sub-units. Inside a sub-unit every path is timed as in the
+full unit. Its ports get the 500 ps input and output delays of the SDC,
+which is far more than the clock-to-q of a neighbouring flop and the wire
+inside a unit. A port path whose other side is a flop is therefore timed
+with margin. A path with logic on both sides of a sub-unit boundary is split
+between two runs and is not timed as one path, and the table says where
+that happens.
+
+=========== ======= ============================== ==========================================
+unit        cells   laid out as                    timing of the full unit's paths
+=========== ======= ============================== ==========================================
+qh_sched    6,394   whole                          all paths
+qh_dma      8,503   whole                          all paths
+qh_regs     11,457  whole                          all paths
+qh_bfp      23,491  whole                          all paths
+qh_mgs      24,509  whole                          all paths
+qh_proj     42,716  whole                          all paths. Most of its logic is in
+                                                   ``qh_proj`` itself, above its one
+                                                   sub-module ``qh_proj_quant``, so a split
+                                                   would leave most of it out.
+qh_ingest   44,395  whole                          all paths. The framing check drives
+                                                   ``boundary``, ``present`` and ``discard``
+                                                   combinationally into the table, clip
+                                                   counters and capture, so a split would
+                                                   cut those paths in two.
+qh_bf       189,761 ``bf_cmac`` (2,341, one of     every input of these modules comes
+                    64), ``bf_tree`` (1,959, one   straight from a flop of its driver (the
+                    of 8), ``bf_acc`` (3,767),     array registers the operands, and lane
+                    ``bf_scale`` (897),            products, tree sums, channel pairs and
+                    ``bf_out`` (1,683 and 12       scaled beats leave flops), so each
+                    macros)                        register-to-register path lies whole in
+                                                   one run. The operand registers and delay
+                                                   lines of ``qh_bf_array`` (about 9,000
+                                                   cells) are not laid out.
+qh_acm      128,050 ``acm_ctrl`` (20,665),         paths inside the three runs.
+                    ``acm_rdport`` (7,471),        ``qh_acm_lanes`` (78,424) is one module
+                    ``acm_load`` (1,866)           with no sub-module to split at. It and
+                                                   the paths into it are not laid out until
+                                                   the lanes are split in the RTL. The
+                                                   accumulator RAM wrapper (151 macros) is
+                                                   not planned.
+qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their operands, so the
+                    2), ``mvu_file`` (27,712),     MAC pipeline lies whole in the lane run.
+                    ``mvu_seq`` (2,020),           The operand path from the vector files
+                    ``mvu_tri`` (1,021),           through the select in ``qh_mvu`` (about
+                    ``mvu_norm`` (989)             5,300 cells, not laid out) into those
+                                                   registers is split between runs.
+qh_wstore   99,190  ``wstore_bank`` (1,456),       paths inside the three runs. The weight
+                    ``wstore_stage`` (10,414),     read path, port arbitration and staging
+                    ``wstore_host`` (16,500)       forwarding are in ``qh_wstore`` itself
+                                                   (about 20,000 cells and 31 macros) and
+                                                   are not laid out by this split.
+=========== ======= ============================== ==========================================
+
+Unit cell counts are those of the synthesis table. Sub-unit counts are
+estimates from a generic yosys mapping of the unit with its hierarchy kept,
+and the flow's own count replaces each once the sub-unit has run. For
+``qh_mvu`` and ``qh_wstore`` that mapping gives about half of the unit's
+synthesized count, so their sub-units may be up to twice the size shown.
+
+Results
+~~~~~~~
+
+The table is the output of ``make pnr-report`` for the designs that have
+been laid out. Cells are those of the flow's synthesis, before buffering and
+hold repair. Slack is in ps.
+
+=========== ====== ====== ======== === ======== ======= ======== =======
+design      cells  nets   unrouted DRC setup WC hold WC setup BC hold BC
+=========== ====== ====== ======== === ======== ======= ======== =======
+qh_sched    6,394  8,474  0        0   +176.9   +22.6   +548.9   +13.4
+qh_regs     11,279 13,128 0        0   +262.1   +53.9   +487.0   +20.1
+=========== ====== ====== ======== === ======== ======= ======== =======
+
+Both designs meet every layout criterion. The worst setup path of
+``qh_sched`` runs from ``close.info`` into ``u_close.revert``, and that of
+``qh_regs`` from ``rst_n`` to ``s_axil_wready``, both port paths.
+
+Port delays are relative to the ideal clock edge, while the flops inside a
+design see the propagated clock tree (about 110 ps at WC in ``qh_sched``).
+Port paths therefore gain that latency on setup and lose it on hold, and the
+hold repair pads every input path for it. Units with wide input buses need
+more hold buffers than the resizer's default cap of 20% of the instances.
+``qh_dma`` stopped in clock tree synthesis with 1,333 hold endpoints behind
+``acc.rdata``, 156 ps short after 2,004 buffers, so ``syn/pnr_hold.tcl``
+raises the cap to 100% before clock tree synthesis and global routing.
+
+Hold at the unit inputs is checked with the SDC's 20 ps minimum input
+delay after the flow's hold repair. In both finished designs the worst hold
+path at BC starts at an input port and is met (+13.4 ps in ``qh_sched``,
++20.1 ps in ``qh_regs``). The input-to-macro hold misses of the synthesis
+run (``qh_bfp``, ``qh_wstore``, ``qh_ingest`` and ``qh_mgs``) are not yet
+checked, because none of those units has finished layout.
+
 Not run
 -------
 
@@ -167,6 +287,7 @@ The following were not run, and none of them counts as passed:
 - ``make synth`` of the full ``qh_top``. ABC mapping had not finished after
   about an hour and the run was stopped, so there is no full-size cell count
   or timing.
-- ``make pnr``. No unit has been placed or routed, so there are no
-  post-layout slack, DRC or wire figures.
+- ``make pnr`` of every design but ``qh_sched`` and ``qh_regs``. The other
+  small units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large
+  units have no layout figures.
 - The gate-level run of the synthesized netlist in Icarus from X.
