@@ -61,8 +61,17 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - Not every unit has been through layout yet. The units that have, and
-       their figures, are in the synthesis document, section Layout.
+     - Only ``qh_sched`` and ``qh_regs`` have finished layout, and both meet
+       every criterion. ``qh_dma`` met hold after the hold-buffer cap was
+       raised but had not finished routing. ``qh_bfp``, ``qh_mgs``,
+       ``qh_proj``, ``qh_ingest`` and the sub-units of ``qh_bf``,
+       ``qh_acm``, ``qh_mvu`` and ``qh_wstore`` have not been run.
+   * - Layout of ``qh_acm_lanes`` and the top of ``qh_wstore``
+     - ``qh_acm_lanes`` (about 78,000 cells) is one module with no sub-module
+       to lay out on its own, and the logic of ``qh_wstore`` above its
+       sub-modules (weight read path, arbitration, staging forwarding, about
+       20,000 cells) is left out by the sub-unit split. Both need an RTL split
+       or a larger machine before they can be laid out.
    * - ``make synth`` at full size and ``make gate``
      - See the synthesis document for the state of the full-size run and the
        gate-level checks.

@@ -92,3 +92,16 @@ the committed bank read back over the memory window, and each figure in
 brackets is the double-precision projector built on numpy.linalg.eigh on the
 same window. The runs that miss -40 dB are listed in the known-issues list
 with their reasons. `make ci` runs all nine 4,096-spectrum runs.
+
+## Layout results
+
+`make pnr` takes each unit through the stock OpenROAD flow from one config
+and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
+and its reasons are in the synthesis document, section Layout). Two units
+have finished so far. The others have not been laid out, and
+`make -C syn pnr-report` fails until every unit of the plan has its report.
+
+| unit | size or split | cells | nets routed | router DRC | setup WC | hold BC | make target |
+|---|---|---|---|---|---|---|---|
+| qh_sched | whole | 6,394 | 8,474 of 8,474 | 0 | +176.9 ps | +13.4 ps | `make pnr` |
+| qh_regs | whole | 11,279 | 13,128 of 13,128 | 0 | +262.1 ps | +20.1 ps | `make pnr` |
