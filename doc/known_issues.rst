@@ -81,9 +81,12 @@ Checks not run or not in CI
        ``qh_mgs``, ``qh_ingest``). Hold repair in layout is expected to add
        the delay, which is checked only for the units laid out so far.
    * - Cover points with no test
-     - ``make coverage`` reports every SVA cover point. The points still
-       waived with the reason "no test yet" are listed in
-       ``dv/coverage/cover_waivers.txt``.
+     - ``make coverage`` reports every SVA cover point. Two have no test yet
+       and are waived in ``dv/coverage/cover_waivers.txt``: a collapse of
+       column 0 (``c_collapse_column0``), which needs a window whose
+       covariance is zero along the first column of the slot's warm start,
+       and a timed-out first address in the cycle another export comes due
+       (``c_export_skip_both``).
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.

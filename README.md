@@ -84,7 +84,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +61 ps worst (qh_mvu), every unit met | `make -C syn synth-unit` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,361,664 | `make storage` |
-| line and branch coverage of the RTL | 90% | 98.3% and 96.1% | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.4% and 96.3% | `make coverage` |
+| cover points of the verification plan | every point hit or waived with a reason | 84 of 89 hit, 3 unreachable by design, 2 with no test yet | `make coverage` |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 
 Suppression is measured for every beam and every interferer on its own, from
