@@ -16,6 +16,7 @@ ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WOR
 
 synth:
 	$(MAKE) synth-unit UNIT=top
+	python3 unit_area.py $(WORK)/reports/asap7/qh_top/base/synth_stat.txt | tee $(WORK)/reports/asap7/qh_top/base/unit_area.txt
 
 synth-unit:
 	$(ORFS) UNIT=$(UNIT) synth

@@ -34,6 +34,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Q and Z vector files (4,608 bits each) are flops by design
 export SYNTH_MEMORY_MAX_BITS = 10240
 
+# the full top keeps each unit as a module, so that ABC maps one unit at a
+# time. Sub-units are flattened into their unit as in the unit runs, because
+# keeping them saved little time and cost setup slack across their boundaries.
+TOP_UNITS = ingest bf wstore acm sched bfp mvu mgs proj dma regs
+ifeq ($(UNIT),top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = $(foreach unit,$(TOP_UNITS),qh_$(unit)$$qh_top.u_$(unit))
+export SYNTH_MINIMUM_KEEP_SIZE = 2000000
+endif
+
 # the platform adder map is left out, so yosys keeps its own adder architecture
 export ADDER_MAP_FILE :=
 

@@ -16,6 +16,7 @@ report_checks -path_delay max -scenes WC -format slack_only
 report_tns -max
 report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 -format summary
 report_checks -path_delay max -scenes WC -group_path_count 1 -fields {fanout}
+report_checks -path_delay max -scenes WC -group_path_count 500 -endpoint_path_count 1 -slack_max 0 -format end
 
 # hold at BC
 report_checks -path_delay min -scenes BC -format slack_only
