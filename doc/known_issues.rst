@@ -72,9 +72,17 @@ Checks not run or not in CI
        sub-modules (weight read path, arbitration, staging forwarding, about
        20,000 cells) is left out by the sub-unit split. Both need an RTL split
        or a larger machine before they can be laid out.
-   * - ``make synth`` at full size and ``make gate``
-     - See the synthesis document for the state of the full-size run and the
-       gate-level checks.
+   * - ``make synth`` at full size
+     - The hierarchical run of ``qh_top``, taken on the RTL before the
+       statistics export and the active-bank readback were added, finished
+       in 88 minutes with 704,970 cells and 221,108 um2. Hold at BC is met
+       (+11.6 ps), and setup at WC misses by 5.6 ps on two endpoints in the
+       first multiply stage of lane 0 of ``qh_mvu`` (``a1_q`` to
+       ``split2_q``), where a pre-placement buffer chain on the operand takes
+       290 ps. The run has not been repeated on the present RTL.
+   * - Gate-level checks
+     - The synthesized netlist has not been run through a top-level test or
+       the Icarus start from X, and there is no make target for them yet.
    * - Hold at unit inputs
      - Unit-level timing before placement shows hold failures of up to 30 ps
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,

@@ -287,9 +287,12 @@ Not run
 
 The following were not run, and none of them counts as passed:
 
-- ``make synth`` of the full ``qh_top``. ABC mapping had not finished after
-  about an hour and the run was stopped, so there is no full-size cell count
-  or timing.
+- ``make synth`` of the full ``qh_top`` on the present RTL. The top is now
+  synthesized with each unit kept as a module, so ABC maps one unit at a
+  time. That run was taken on the RTL before the statistics export and the
+  active-bank readback were added: 704,970 cells, 221,108 um2, setup -5.6 ps
+  at WC in the first multiply stage of lane 0 of ``qh_mvu``, hold +11.6 ps at
+  BC, in 88 minutes. Its figures are in the known-issues list.
 - ``make pnr`` of every design but ``qh_sched`` and ``qh_regs``. The other
   small units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large
   units have no layout figures.
