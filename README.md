@@ -83,6 +83,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB in all nine runs | `make test-long` |
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +61 ps worst (qh_mvu), every unit met | `make -C syn synth-unit` |
+| full qh_top before placement, RTL before the statistics export: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 704,970 cells, 221,108 um2, -5.6 ps (qh_mvu lane 0), +11.6 ps | `make synth` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,361,664 | `make storage` |
 | line and branch coverage of the RTL | 90% | 98.4% and 96.3% | `make coverage` |
 | cover points of the verification plan | every point hit or waived with a reason | 84 of 89 hit, 3 unreachable by design, 2 with no test yet | `make coverage` |
