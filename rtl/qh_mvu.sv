@@ -53,9 +53,9 @@ module qh_mvu
   src_b_e src_b;
   src_c_e src_c;
   logic [VecColWidth-1:0] v_col;
-  logic [VecElemWidth-1:0] v_elem;
+  logic [PairWidth-1:0] v_pair;
   logic [VecColWidth-1:0] z_col;
-  logic [VecElemWidth-1:0] z_elem;
+  logic [PairWidth-1:0] z_pair;
   mant_t scalar;
   mant_t [NumLanes-1:0] data;
   logic load_en;
@@ -63,11 +63,11 @@ module qh_mvu
   logic [VecColWidth-1:0] load_col;
   logic [VecChunkWidth-1:0] load_group;
   mant_t [GroupLen-1:0] load_data;
-  logic [VecColWidth-1:0] group_col;
-  logic [VecChunkWidth-1:0] group_index;
-  mant_t [GroupLen-1:0] group_data;
   logic renorm_en;
   logic renorm_busy;
+  logic load_blocked;
+  logic read_step;
+  logic read_half;
   logic read_done;
   logic matvec_done;
   logic seq_port;
@@ -89,6 +89,7 @@ module qh_mvu
   vec_acc_t [NumLanes-1:0] result_q;
   mant_t [NumLanes-1:0] pair_data;
   logic pair_en;
+  logic pair_to_z;
   logic norm_in_valid;
   logic norm_valid;
   logic [VecColWidth-1:0] norm_col;
@@ -124,6 +125,7 @@ module qh_mvu
       .pend_z       (pend_z),
       .inflight     (inflight),
       .renorm_busy  (renorm_busy),
+      .load_blocked (load_blocked),
       .entries_ready(entries_ready),
       .entry_pop    (entry_pop),
       .mv_start     (mv_start),
@@ -134,9 +136,9 @@ module qh_mvu
       .src_b        (src_b),
       .src_c        (src_c),
       .v_col        (v_col),
-      .v_elem       (v_elem),
+      .v_pair       (v_pair),
       .z_col        (z_col),
-      .z_elem       (z_elem),
+      .z_pair       (z_pair),
       .scalar       (scalar),
       .data         (data),
       .load_en      (load_en),
@@ -144,9 +146,9 @@ module qh_mvu
       .load_col     (load_col),
       .load_group   (load_group),
       .load_data    (load_data),
-      .group_col    (group_col),
-      .group_index  (group_index),
       .renorm_en    (renorm_en),
+      .read_step    (read_step),
+      .read_half    (read_half),
       .read_done    (read_done),
       .matvec_done  (matvec_done),
       .port         (seq_port)
@@ -169,21 +171,18 @@ module qh_mvu
       .clk        (clk),
       .rst_n      (rst_n),
       .v_col      (v_col),
-      .v_elem     (v_elem),
+      .v_pair     (v_pair),
       .v_data     (v_data),
       .z_col      (z_col),
-      .z_elem     (z_elem),
+      .z_pair     (z_pair),
       .z_data     (z_data),
-      .group_col  (group_col),
-      .group_index(group_index),
-      .group_data (group_data),
       .load_en    (load_en),
       .load_to_z  (load_to_z),
       .load_col   (load_col),
       .load_group (load_group),
       .load_data  (load_data),
       .pair_en    (pair_en),
-      .pair_to_z  (last_meta.op == VecAxpy),
+      .pair_to_z  (pair_to_z),
       .pair_col   (last_meta.col),
       .pair_index (last_meta.elem[VecElemWidth-1:1]),
       .pair_data  (pair_data),
@@ -301,10 +300,13 @@ module qh_mvu
 
   // write back
   assign pair_en   = last_meta.valid && (last_meta.op == VecAxpy || last_meta.op == VecScale);
+  assign pair_to_z = last_meta.op == VecAxpy;
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pair
     assign pair_data[lane].re = saturate(result_q[lane].re);
     assign pair_data[lane].im = saturate(result_q[lane].im);
   end
+
+  assign load_blocked  = pair_en && pair_to_z == load_to_z;
 
   assign norm_in_valid = last_meta.valid && last_meta.op == VecMatvec;
 
@@ -363,9 +365,12 @@ module qh_mvu
       rsp_q.value[{last_meta.tag, 1'b0}] <= result_q[0];
       rsp_q.value[{last_meta.tag, 1'b1}] <= result_q[1];
     end
-    if (read_done) begin
-      for (int k = 0; k < VecDataLen; k++) begin
-        rsp_q.value[k] <= k < GroupLen ? widen(group_data[k%GroupLen]) : '0;
+    if (read_step) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        rsp_q.value[{1'b0, read_half, 1'(lane)}] <= widen(v_data[lane]);
+      end
+      for (int k = GroupLen; k < VecDataLen; k++) begin
+        rsp_q.value[k] <= '0;
       end
     end
     if (matvec_done) begin

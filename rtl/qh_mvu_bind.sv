@@ -15,6 +15,9 @@ bind qh_mvu qh_mvu_checker u_checker (
     .entries_ready (entries_ready),
     .matvec_active (u_seq.matvec_active),
     .pair_en       (pair_en),
+    .pair_to_z     (pair_to_z),
+    .load_en       (load_en),
+    .load_to_z     (load_to_z),
     .norm_valid    (norm_valid),
     .renorm_busy   (renorm_busy)
 );

@@ -18,6 +18,9 @@ module qh_mvu_checker
     input logic         entries_ready,
     input logic         matvec_active,
     input logic         pair_en,
+    input logic         pair_to_z,
+    input logic         load_en,
+    input logic         load_to_z,
     input logic         norm_valid,
     input logic         renorm_busy
 );
@@ -85,7 +88,7 @@ module qh_mvu_checker
       proj_outstanding_q <= proj_outstanding_q + OutstandingWidth'(proj_gnt && answers(
           proj_cmd.op
       )) - OutstandingWidth'(proj_rsp_valid);
-      matvec_cycles_q <= matvec_active ? matvec_cycles_q + 1'b1 : '0;
+      matvec_cycles_q <= matvec_active && !mgs_gnt && !proj_gnt ? matvec_cycles_q + 1'b1 : '0;
     end
   end
 
@@ -132,6 +135,10 @@ module qh_mvu_checker
   assert property (@(posedge clk) disable iff (!rst_n) tri_rd_en |-> matvec_active);
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entries_ready);
+
+  // each vector file has one write port
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_en && pair_en && load_to_z == pair_to_z));
 
   // matvec writes only its own results and finishes in bounded time
   a_matvec_alone :

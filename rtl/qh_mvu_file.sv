@@ -6,17 +6,12 @@ module qh_mvu_file
     input logic rst_n,
 
     // element pair reads for the lanes
-    input  logic  [ VecColWidth-1:0] v_col,
-    input  logic  [VecElemWidth-1:0] v_elem,
-    output mant_t [    NumLanes-1:0] v_data,
-    input  logic  [ VecColWidth-1:0] z_col,
-    input  logic  [VecElemWidth-1:0] z_elem,
-    output mant_t [    NumLanes-1:0] z_data,
-
-    // four elements of a v column
-    input  logic  [  VecColWidth-1:0] group_col,
-    input  logic  [VecChunkWidth-1:0] group_index,
-    output mant_t [     GroupLen-1:0] group_data,
+    input  logic  [VecColWidth-1:0] v_col,
+    input  logic  [  PairWidth-1:0] v_pair,
+    output mant_t [   NumLanes-1:0] v_data,
+    input  logic  [VecColWidth-1:0] z_col,
+    input  logic  [  PairWidth-1:0] z_pair,
+    output mant_t [   NumLanes-1:0] z_data,
 
     // load of four elements
     input logic                      load_en,
@@ -42,7 +37,7 @@ module qh_mvu_file
     input logic      [ElemShiftWidth-1:0] norm_shift,
     input logic      [      MagWidth-1:0] norm_mag,
 
-    // renormalization reads the pair at z_col, z_elem
+    // renormalization reads the pair at z_col, z_pair
     input  logic                             renorm_en,
     output logic                             renorm_busy,
     output logic [VecCols-1:0][MagWidth-1:0] column_mag
@@ -50,6 +45,8 @@ module qh_mvu_file
 
   localparam int unsigned DiffWidth = MagWidth + 2;
   localparam int unsigned KeepWidth = MantWidth + 1;
+  localparam int unsigned SlotCount = VecCols * ElemPairs;
+  localparam int unsigned GroupWidth = VecElemWidth - $clog2(GroupLen);
   localparam logic signed [DiffWidth-1:0] ColumnTopMag = DiffWidth'(ColumnTop);
   localparam logic signed [KeepWidth:0] RoundOne = 1;
 
@@ -63,6 +60,15 @@ module qh_mvu_file
     keep_t re;
     keep_t im;
   } moved_t;
+
+  // each file has one write port of four elements
+  typedef struct packed {
+    logic                   en;
+    logic [VecColWidth-1:0] col;
+    logic [GroupWidth-1:0]  group;
+    logic [GroupLen-1:0]    mask;
+    mant_t [GroupLen-1:0]   data;
+  } group_write_t;
 
   function automatic moved_t move(mant_t value, diff_t diff);
     moved_t result;
@@ -81,9 +87,43 @@ module qh_mvu_file
     return part_t'(round ? ((KeepWidth + 1)'(value) + RoundOne) >>> 1 : (KeepWidth + 1)'(value));
   endfunction
 
-  mant_t v_q[VecCols][NumInputs];
-  mant_t z_q[VecCols][NumInputs];
-  logic [ElemShiftWidth-1:0] shift_q[VecCols][NumInputs];
+  // a pair write lands in one half of its group
+  function automatic group_write_t pair_write(
+      logic [VecColWidth-1:0] col, logic [PairWidth-1:0] index, mant_t [NumLanes-1:0] data);
+    group_write_t write;
+    write.en = 1'b1;
+    write.col = col;
+    write.group = index[PairWidth-1:1];
+    write.mask = index[0] ? GroupLen'(2'b11) << NumLanes : GroupLen'(2'b11);
+    for (int k = 0; k < GroupLen; k++) begin
+      write.data[k] = data[k%NumLanes];
+    end
+    return write;
+  endfunction
+
+  // one-hot slot select, then an and-or tree over the pairs
+  function automatic mant_t [NumLanes-1:0] read_pair(mant_t [VecCols-1:0][NumInputs-1:0] file,
+                                                     logic [VecColWidth-1:0] col,
+                                                     logic [PairWidth-1:0] pair);
+    mant_t [ NumLanes-1:0] data;
+    logic  [SlotCount-1:0] hot;
+    hot = '0;
+    hot[{col, pair}] = 1'b1;
+    data = '0;
+    for (int c = 0; c < VecCols; c++) begin
+      for (int p = 0; p < ElemPairs; p++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          data[lane] = data[lane] |
+              (file[c][NumLanes*p+lane] & {$bits(mant_t) {hot[c*ElemPairs+p]}});
+        end
+      end
+    end
+    return data;
+  endfunction
+
+  mant_t [VecCols-1:0][NumInputs-1:0] v_q;
+  mant_t [VecCols-1:0][NumInputs-1:0] z_q;
+  logic [VecCols-1:0][NumInputs-1:0][ElemShiftWidth-1:0] shift_q;
   logic [VecCols-1:0][MagWidth-1:0] mag_q;
 
   logic renorm1_q;
@@ -97,21 +137,28 @@ module qh_mvu_file
   moved_t [NumLanes-1:0] moved2_q;
   mant_t [NumLanes-1:0] settled;
   diff_t [NumLanes-1:0] diff;
+  logic [NumLanes-1:0][ElemShiftWidth-1:0] elem_shift;
+  group_write_t v_write;
+  group_write_t z_write;
 
   // reads
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_read
-    assign v_data[lane] = v_q[v_col][v_elem|VecElemWidth'(lane)];
-    assign z_data[lane] = z_q[z_col][z_elem|VecElemWidth'(lane)];
-  end
-
-  for (genvar k = 0; k < GroupLen; k++) begin : g_group
-    assign group_data[k] = v_q[group_col][{group_index, 2'(k)}];
-  end
+  assign v_data = read_pair(v_q, v_col, v_pair);
+  assign z_data = read_pair(z_q, z_col, z_pair);
 
   // renormalization: the column's largest element lands in the top octave below 2^16
+  always_comb begin
+    elem_shift = '0;
+    for (int p = 0; p < ElemPairs; p++) begin
+      if (z_pair == PairWidth'(p)) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          elem_shift[lane] = shift_q[z_col][NumLanes*p+lane];
+        end
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_renorm
-    assign diff[lane] = diff_t'(mag_q[z_col]) - ColumnTopMag
-        - diff_t'(shift_q[z_col][z_elem|VecElemWidth'(lane)]);
+    assign diff[lane] = diff_t'(mag_q[z_col]) - ColumnTopMag - diff_t'(elem_shift[lane]);
     assign settled[lane].re = settle(moved2_q[lane].re, moved2_q[lane].round);
     assign settled[lane].im = settle(moved2_q[lane].im, moved2_q[lane].round);
   end
@@ -129,7 +176,7 @@ module qh_mvu_file
   always_ff @(posedge clk) begin
     if (renorm_en) begin
       renorm_col1_q  <= z_col;
-      renorm_pair1_q <= z_elem[VecElemWidth-1:1];
+      renorm_pair1_q <= z_pair;
       renorm_data1_q <= z_data;
       diff1_q        <= diff;
     end
@@ -161,27 +208,48 @@ module qh_mvu_file
 
   assign column_mag = mag_q;
 
-  // writes, never two to one element in a cycle
+  // write ports, at most one source each per cycle
+  always_comb begin
+    v_write = '0;
+    z_write = '0;
+    if (load_en && !load_to_z) begin
+      v_write = {1'b1, load_col, load_group, {GroupLen{1'b1}}, load_data};
+    end
+    if (pair_en && !pair_to_z) begin
+      v_write = pair_write(pair_col, pair_index, pair_data);
+    end
+
+    if (load_en && load_to_z) begin
+      z_write = {1'b1, load_col, load_group, {GroupLen{1'b1}}, load_data};
+    end
+    if (pair_en && pair_to_z) begin
+      z_write = pair_write(pair_col, pair_index, pair_data);
+    end
+    if (norm_en) begin
+      z_write.en = 1'b1;
+      z_write.col = norm_col;
+      z_write.group = norm_row[VecElemWidth-1:$clog2(GroupLen)];
+      z_write.mask = GroupLen'(1) << norm_row[$clog2(GroupLen)-1:0];
+      z_write.data = {GroupLen{norm_mant}};
+    end
+    if (renorm2_q) begin
+      z_write = pair_write(renorm_col2_q, renorm_pair2_q, settled);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < VecCols; c++) begin
       for (int e = 0; e < NumInputs; e++) begin
-        if (load_en && !load_to_z && load_col == VecColWidth'(c) && load_group == VecChunkWidth'(e / GroupLen)) begin
-          v_q[c][e] <= load_data[e%GroupLen];
-        end else if (pair_en && !pair_to_z && pair_col == VecColWidth'(c)
-            && pair_index == PairWidth'(e / NumLanes)) begin
-          v_q[c][e] <= pair_data[e%NumLanes];
+        if (v_write.en && v_write.col == VecColWidth'(c) && v_write.group == GroupWidth'(e / GroupLen)
+            && v_write.mask[e%GroupLen]) begin
+          v_q[c][e] <= v_write.data[e%GroupLen];
         end
-
-        if (load_en && load_to_z && load_col == VecColWidth'(c) && load_group == VecChunkWidth'(e / GroupLen)) begin
-          z_q[c][e] <= load_data[e%GroupLen];
-        end else if (pair_en && pair_to_z && pair_col == VecColWidth'(c)
-            && pair_index == PairWidth'(e / NumLanes)) begin
-          z_q[c][e] <= pair_data[e%NumLanes];
-        end else if (norm_en && norm_col == VecColWidth'(c) && norm_row == VecElemWidth'(e)) begin
-          z_q[c][e] <= norm_mant;
+        if (z_write.en && z_write.col == VecColWidth'(c) && z_write.group == GroupWidth'(e / GroupLen)
+            && z_write.mask[e%GroupLen]) begin
+          z_q[c][e] <= z_write.data[e%GroupLen];
+        end
+        if (norm_en && norm_col == VecColWidth'(c) && norm_row == VecElemWidth'(e)) begin
           shift_q[c][e] <= norm_shift;
-        end else if (renorm2_q && renorm_col2_q == VecColWidth'(c) && renorm_pair2_q == PairWidth'(e / NumLanes)) begin
-          z_q[c][e] <= settled[e%NumLanes];
         end
       end
     end

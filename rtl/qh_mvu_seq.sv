@@ -15,6 +15,7 @@ module qh_mvu_seq
     input col_mask_t pend_z,
     input logic      inflight,
     input logic      renorm_busy,
+    input logic      load_blocked,
 
     // triangle entries
     input  logic      entries_ready,
@@ -23,17 +24,17 @@ module qh_mvu_seq
     output col_mask_t mv_mask,
 
     // micro-op
-    output lane_ctl_t [    NumLanes-1:0] lane_ctl,
-    output uop_meta_t                    meta,
-    output src_a_e                       src_a,
-    output src_b_e                       src_b,
-    output src_c_e                       src_c,
-    output logic      [ VecColWidth-1:0] v_col,
-    output logic      [VecElemWidth-1:0] v_elem,
-    output logic      [ VecColWidth-1:0] z_col,
-    output logic      [VecElemWidth-1:0] z_elem,
-    output mant_t                        scalar,
-    output mant_t     [    NumLanes-1:0] data,
+    output lane_ctl_t [   NumLanes-1:0] lane_ctl,
+    output uop_meta_t                   meta,
+    output src_a_e                      src_a,
+    output src_b_e                      src_b,
+    output src_c_e                      src_c,
+    output logic      [VecColWidth-1:0] v_col,
+    output logic      [  PairWidth-1:0] v_pair,
+    output logic      [VecColWidth-1:0] z_col,
+    output logic      [  PairWidth-1:0] z_pair,
+    output mant_t                       scalar,
+    output mant_t     [   NumLanes-1:0] data,
 
     // load, read and renormalization
     output logic                      load_en,
@@ -41,9 +42,9 @@ module qh_mvu_seq
     output logic  [  VecColWidth-1:0] load_col,
     output logic  [VecChunkWidth-1:0] load_group,
     output mant_t [     GroupLen-1:0] load_data,
-    output logic  [  VecColWidth-1:0] group_col,
-    output logic  [VecChunkWidth-1:0] group_index,
     output logic                      renorm_en,
+    output logic                      read_step,
+    output logic                      read_half,
     output logic                      read_done,
     output logic                      matvec_done,
     output logic                      port
@@ -99,7 +100,7 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_last;
   logic [VecColWidth-1:0] col;
   logic [VecElemWidth-1:0] elem;
-  logic [VecElemWidth-1:0] chunk_elem;
+  logic [PairWidth-1:0] chunk_pair;
 
   // set bits of a mask in ascending order
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
@@ -219,8 +220,10 @@ module qh_mvu_seq
     cmd_done = 1'b0;
     case (state_q)
       SeqRun: begin
-        if (cmd_q.op == VecLoad || cmd_q.op == VecRead) begin
-          cmd_done = clear;
+        if (cmd_q.op == VecLoad) begin
+          cmd_done = load_en;
+        end else if (cmd_q.op == VecRead) begin
+          cmd_done = read_done;
         end else begin
           cmd_done = run_end && cmd_q.op != VecMatvec;
         end
@@ -230,8 +233,13 @@ module qh_mvu_seq
     endcase
   end
 
-  assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear;
-  assign read_done = state_q == SeqRun && cmd_q.op == VecRead && clear;
+  // a load shares its file's write port with pair results and waits while one is written
+  assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear && !load_blocked;
+
+  // a read takes its four elements as two pairs on the lane port
+  assign read_step = state_q == SeqRun && cmd_q.op == VecRead && clear;
+  assign read_half = pair_q[0];
+  assign read_done = read_step && read_half;
   assign matvec_done = state_q == SeqSettle && !renorm_busy;
   assign port = port_q;
 
@@ -275,6 +283,10 @@ module qh_mvu_seq
                 state_q <= SeqDrain;
               end
             end
+            if (read_step) begin
+              started_q <= 1'b1;
+              pair_q    <= pair_q + 1'b1;
+            end
             if (cmd_done) begin
               state_q <= SeqIdle;
             end
@@ -316,7 +328,7 @@ module qh_mvu_seq
 
   // micro-op fields
   assign col = list_q[item_q];
-  assign chunk_elem = {cmd_q.chunk[1:0], pair_q[1:0], 1'b0};
+  assign chunk_pair = {cmd_q.chunk[1:0], pair_q[1:0]};
   assign elem = {pair_q, 1'b0};
 
   always_comb begin
@@ -326,9 +338,9 @@ module qh_mvu_seq
     src_b = SrcBV;
     src_c = SrcCZero;
     v_col = col;
-    v_elem = elem;
+    v_pair = pair_q;
     z_col = col;
-    z_elem = elem;
+    z_pair = pair_q;
     scalar = cmd_q.scalar[col];
     data[0] = cmd_q.data[{pair_q[1:0], 1'b0}];
     data[1] = cmd_q.data[{pair_q[1:0], 1'b1}];
@@ -358,7 +370,7 @@ module qh_mvu_seq
         src_a = cmd_q.x_in_z[col] ? SrcAZ : SrcAV;
         src_b = cmd_q.ext ? SrcBData : SrcBZ;
         v_col = cmd_q.x_col[col];
-        v_elem = cmd_q.ext ? chunk_elem : elem;
+        v_pair = cmd_q.ext ? chunk_pair : pair_q;
         z_col = cmd_q.y_col[col];
         meta.last = pair_q == pair_last;
         meta.final_op = meta.last && item_q == last_item_q;
@@ -391,7 +403,7 @@ module qh_mvu_seq
       VecXmq: begin
         src_a = SrcAScalar;
         src_c = SrcCData;
-        v_elem = chunk_elem;
+        v_pair = chunk_pair;
         meta.tag = pair_q[TagWidth-1:0];
         meta.last = item_q == last_item_q;
         meta.final_op = meta.last && pair_q == LastChunkPair;
@@ -402,12 +414,16 @@ module qh_mvu_seq
           lane_ctl[lane].shift = cmd_q.shift[0];
         end
       end
+      VecRead: begin
+        v_col  = cmd_q.x_col[0];
+        v_pair = {cmd_q.chunk, pair_q[0]};
+      end
       default: ;
     endcase
 
     if (state_q == SeqRenorm) begin
       z_col  = col;
-      z_elem = elem;
+      z_pair = pair_q;
     end
 
     meta.valid = issue && !idle_slot;
@@ -423,8 +439,6 @@ module qh_mvu_seq
   for (genvar k = 0; k < GroupLen; k++) begin : g_load
     assign load_data[k] = cmd_q.data[k];
   end
-  assign group_col = cmd_q.x_col[0];
-  assign group_index = cmd_q.chunk;
   assign renorm_en = state_q == SeqRenorm;
 
   // seen by the checker
