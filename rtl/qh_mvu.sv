@@ -29,6 +29,11 @@ module qh_mvu
     return value[MantWidth-1:0];
   endfunction
 
+  function automatic col_mask_t written(logic valid, vec_op_e op, logic [VecColWidth-1:0] col,
+                                        vec_op_e writer);
+    return valid && op == writer ? col_mask_t'(1) << col : '0;
+  endfunction
+
   function automatic vec_acc_t widen(mant_t value);
     vec_acc_t result;
     result.re = acc_part_t'(value.re);
@@ -42,6 +47,8 @@ module qh_mvu
   logic [NumLanes-1:0] gnt;
   col_mask_t pend_v;
   col_mask_t pend_z;
+  col_mask_t pend_v_next;
+  col_mask_t pend_z_next;
   logic inflight;
   logic entries_ready;
   logic entry_pop;
@@ -84,7 +91,12 @@ module qh_mvu
   vec_acc_t [NumLanes-1:0] lane_result;
   logic [NumLanes-1:0] lane_busy;
   uop_meta_t [MetaStages:1] meta_q;
-  mant_t [NumLanes-1:0][LaneLatency:1] carry_q;
+  mant_t [NumLanes-1:0][LaneLatency-1:1] carry_q;
+  vec_acc_t [NumLanes-1:0] minuend_q;
+  logic lane_sum_q;
+  logic difference_q;
+  vec_acc_t lane_sum;
+  vec_acc_t [NumLanes-1:0] difference;
   vec_acc_t [NumLanes-1:0] result;
   vec_acc_t [NumLanes-1:0] result_q;
   mant_t [NumLanes-1:0] pair_data;
@@ -258,42 +270,43 @@ module qh_mvu
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       carry_q[lane][1] <= operand_c[lane];
-      for (int s = 2; s <= LaneLatency; s++) begin
+      for (int s = 2; s < LaneLatency; s++) begin
         carry_q[lane][s] <= carry_q[lane][s-1];
       end
     end
   end
 
-  // result stage: lane sum, axpy difference or xmq difference
-  always_comb begin
+  // the result stage's operation and minuend are chosen a cycle ahead
+  always_ff @(posedge clk) begin
+    lane_sum_q   <= meta_q[LaneLatency-1].op inside {VecMatvec, VecDot};
+    difference_q <= meta_q[LaneLatency-1].op inside {VecAxpy, VecXmq};
     for (int lane = 0; lane < NumLanes; lane++) begin
-      result[lane] = lane_result[lane];
-      case (meta_q[LaneLatency].op)
-        VecMatvec, VecDot: begin
-          if (lane == 0) begin
-            result[lane].re = lane_result[0].re + lane_result[1].re;
-            result[lane].im = lane_result[0].im + lane_result[1].im;
-          end
-        end
-        VecAxpy: begin
-          result[lane].re = widen(carry_q[lane][LaneLatency]).re - lane_result[lane].re;
-          result[lane].im = widen(carry_q[lane][LaneLatency]).im - lane_result[lane].im;
-        end
-        VecXmq: begin
-          result[lane].re = (widen(carry_q[lane][LaneLatency]).re <<< XmqDataShift) -
-              lane_result[lane].re;
-          result[lane].im = (widen(carry_q[lane][LaneLatency]).im <<< XmqDataShift) -
-              lane_result[lane].im;
-        end
-        default: ;
-      endcase
+      minuend_q[lane] <= widen(carry_q[lane][LaneLatency-1]);
+      if (meta_q[LaneLatency-1].op == VecXmq) begin
+        minuend_q[lane].re <= widen(carry_q[lane][LaneLatency-1]).re <<< XmqDataShift;
+        minuend_q[lane].im <= widen(carry_q[lane][LaneLatency-1]).im <<< XmqDataShift;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (meta_q[LaneLatency].valid && meta_q[LaneLatency].last) begin
-      result_q <= result;
+  // Result stage: lane sum (matvec, dot), difference (axpy, xmq) or pass (scale). The and-or
+  // select keeps yosys from sharing the adders behind one operand multiplexer, which would put
+  // the operation decode in front of the carry chain.
+  assign lane_sum.re = lane_result[0].re + lane_result[1].re;
+  assign lane_sum.im = lane_result[0].im + lane_result[1].im;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      difference[lane].re = minuend_q[lane].re - lane_result[lane].re;
+      difference[lane].im = minuend_q[lane].im - lane_result[lane].im;
+      result[lane] = (difference[lane] & {$bits(vec_acc_t) {difference_q}}) |
+          (lane_result[lane] & {$bits(vec_acc_t) {!difference_q && !(lane == 0 && lane_sum_q)}});
     end
+    result[0] = result[0] | (lane_sum & {$bits(vec_acc_t) {lane_sum_q}});
+  end
+
+  always_ff @(posedge clk) begin
+    result_q <= result;
   end
 
   assign last_meta = meta_q[MetaStages];
@@ -326,19 +339,32 @@ module qh_mvu
       .busy     (norm_busy)
   );
 
-  // pending writes and work in flight
+  // Pending writes are registered from the micro-ops entering and moving down the pipeline, which
+  // equals a decode of the present stages but keeps that decode out of the grant path.
   always_comb begin
-    pend_v   = '0;
-    pend_z   = '0;
+    pend_v_next = written(seq_meta.valid, seq_meta.op, seq_meta.col, VecScale);
+    pend_z_next = written(seq_meta.valid, seq_meta.op, seq_meta.col, VecAxpy);
+    for (int s = 1; s < MetaStages; s++) begin
+      pend_v_next |= written(meta_q[s].valid, meta_q[s].op, meta_q[s].col, VecScale);
+      pend_z_next |= written(meta_q[s].valid, meta_q[s].op, meta_q[s].col, VecAxpy);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_v <= '0;
+      pend_z <= '0;
+    end else begin
+      pend_v <= pend_v_next;
+      pend_z <= pend_z_next;
+    end
+  end
+
+  // work in flight
+  always_comb begin
     inflight = norm_busy || tri_busy || |lane_busy;
     for (int s = 1; s <= MetaStages; s++) begin
       inflight = inflight || meta_q[s].valid;
-      if (meta_q[s].valid && meta_q[s].op == VecScale) begin
-        pend_v[meta_q[s].col] = 1'b1;
-      end
-      if (meta_q[s].valid && meta_q[s].op == VecAxpy) begin
-        pend_z[meta_q[s].col] = 1'b1;
-      end
     end
   end
 

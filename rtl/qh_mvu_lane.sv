@@ -11,31 +11,33 @@ module qh_mvu_lane
     output logic      busy
 );
 
+  localparam int unsigned RowWidth = MantWidth + 2;
+  localparam int unsigned RowCount = BoothDigits + 1;
+
   typedef logic signed [MantWidth-1:0] part_t;
-  typedef logic signed [PartialWidth-1:0] partial_t;
+  typedef logic signed [RowWidth-1:0] row_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [VecAccWidth-1:0] acc_part_t;
+  typedef logic [RoundWrapShift-2:0] round_bit_t;
 
-  // one real product as two partial products
   typedef struct packed {
-    partial_t high;
-    partial_t low;
-  } split_t;
+    product_t sum;
+    product_t carry;
+  } carry_save_t;
+
+  // a product in carry-save form, and the sign its rounding constant needs
+  typedef struct packed {
+    carry_save_t value;
+    logic        low_negative;
+  } partial_t;
 
   // rr = a.re * b.re, ii = a.im * b.im, ri = a.re * b.im, ir = a.im * b.re
   typedef struct packed {
-    split_t rr;
-    split_t ii;
-    split_t ri;
-    split_t ir;
-  } split_set_t;
-
-  typedef struct packed {
-    product_t rr;
-    product_t ii;
-    product_t ri;
-    product_t ir;
-  } product_set_t;
+    partial_t rr;
+    partial_t ii;
+    partial_t ri;
+    partial_t ir;
+  } partial_set_t;
 
   typedef struct packed {
     acc_part_t rr;
@@ -44,47 +46,119 @@ module qh_mvu_lane
     acc_part_t ir;
   } scaled_set_t;
 
-  // low partial product carries the rounding constant of the later shift
-  function automatic split_t split_mul(part_t a, part_t b, logic [VecShiftWidth-1:0] shift);
-    split_t result;
-    logic signed [HighWidth-1:0] b_high;
-    logic signed [LowWidth:0] b_low;
-    partial_t round_bit;
-    b_high = b[MantWidth-1:LowWidth];
-    b_low = {1'b0, b[LowWidth-1:0]};
-    round_bit = shift == '0 ? '0 : partial_t'(1) <<< (shift - 1'b1);
-    result.high = partial_t'(a * b_high);
-    result.low = partial_t'(a * b_low) + round_bit;
+  // radix-4 booth digit: -2, -1, 0, +1 or +2
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  // b in booth digits, and whether its nine low bits are nonzero for the rounding constant
+  typedef struct packed {
+    digit_t [BoothDigits-1:0] digit;
+    logic low_nonzero;
+  } recoded_t;
+
+  function automatic recoded_t recode(part_t b);
+    recoded_t result;
+    logic [MantWidth:0] bits;
+    bits = {b, 1'b0};
+    for (int j = 0; j < BoothDigits; j++) begin
+      result.digit[j].one = bits[2*j+1] ^ bits[2*j];
+      result.digit[j].two = bits[2*j+:3] == 3'b011 || bits[2*j+:3] == 3'b100;
+      result.digit[j].neg = bits[2*j+2];
+    end
+    result.low_nonzero = b[LowWidth-1:0] != '0;
     return result;
   endfunction
 
-  function automatic product_t join_halves(split_t value);
-    logic signed [ProductWidth-LowWidth-1:0] upper;
-    upper = (ProductWidth - LowWidth)'(value.high) + (ProductWidth - LowWidth)'(value.low >>> LowWidth);
-    return {upper, value.low[LowWidth-1:0]};
+  // row of one digit, inverted for a negative digit whose +1 is added separately
+  function automatic row_t booth_row(part_t a, digit_t digit);
+    row_t magnitude;
+    magnitude = digit.one ? row_t'(a) : digit.two ? row_t'(a) <<< 1 : '0;
+    return digit.neg ? ~magnitude : magnitude;
   endfunction
 
-  function automatic acc_part_t scale_down(product_t value, logic [VecShiftWidth-1:0] shift);
-    return acc_part_t'(value >>> shift);
+  // Rounding constant of a shift, as it was when carried in a 28-bit low partial product (a times
+  // the nine low bits of b). That product is below 2^26 in magnitude, so only a shift of 28 wraps
+  // there: the constant is then -2^27 for a low product at or above zero and +2^27 for a negative
+  // one. Shifts above 28 get no constant. The one-hot part is decoded a stage ahead.
+  function automatic round_bit_t round_bit(logic [VecShiftWidth-1:0] shift);
+    if (shift == '0 || shift >= VecShiftWidth'(RoundWrapShift)) begin
+      return '0;
+    end
+    return round_bit_t'(1) << (shift - 1'b1);
+  endfunction
+
+  function automatic product_t round_constant(round_bit_t bits, logic wrap, logic low_negative);
+    localparam product_t WrapConstant = product_t'(1) <<< (RoundWrapShift - 1);
+    if (wrap) begin
+      return low_negative ? WrapConstant : -WrapConstant;
+    end
+    return product_t'(bits);
+  endfunction
+
+  // three rows to two
+  function automatic carry_save_t compress(product_t x, product_t y, product_t z);
+    carry_save_t result;
+    result.sum   = x ^ y ^ z;
+    result.carry = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
+  endfunction
+
+  // Booth rows of a * b and the +1 of the negative digits, reduced to carry-save form in five
+  // levels of full adders. The carry-propagate add waits for the next stage.
+  function automatic partial_t booth_mul(part_t a, recoded_t b);
+    product_t [RowCount-1:0] rows;
+    carry_save_t [7:0] level;
+    partial_t result;
+    rows[BoothDigits] = '0;
+    for (int j = 0; j < BoothDigits; j++) begin
+      rows[j] = product_t'(booth_row(a, b.digit[j])) <<< (2 * j);
+      rows[BoothDigits][2*j] = b.digit[j].neg;
+    end
+    level[0] = compress(rows[0], rows[1], rows[2]);
+    level[1] = compress(rows[3], rows[4], rows[5]);
+    level[2] = compress(rows[6], rows[7], rows[8]);
+    level[3] = compress(level[0].sum, level[0].carry, level[1].sum);
+    level[4] = compress(level[1].carry, level[2].sum, level[2].carry);
+    level[5] = compress(level[3].sum, level[3].carry, level[4].sum);
+    level[6] = compress(level[5].sum, level[5].carry, level[4].carry);
+    level[7] = compress(level[6].sum, level[6].carry, rows[BoothDigits]);
+    result.value = level[7];
+    result.low_negative = a < 0 && b.low_nonzero;
+    return result;
+  endfunction
+
+  // whole rounded product, shifted down
+  function automatic acc_part_t scale_down(partial_t partial, round_bit_t round_bits,
+                                           logic round_wrap, logic [VecShiftWidth-1:0] shift);
+    product_t product;
+    product = partial.value.sum + partial.value.carry +
+        round_constant(round_bits, round_wrap, partial.low_negative);
+    return acc_part_t'(product >>> shift);
   endfunction
 
   lane_ctl_t ctl1_q;
   lane_ctl_t ctl2_q;
   lane_ctl_t ctl3_q;
-  lane_ctl_t ctl4_q;
   // verilator lint_off UNUSEDSIGNAL
   // the last stage uses only the accumulator fields
-  lane_ctl_t ctl5_q;
+  lane_ctl_t ctl4_q;
   // verilator lint_on UNUSEDSIGNAL
   mant_t a1_q;
-  mant_t b1_q;
-  split_set_t split2_q;
-  product_set_t product3_q;
-  scaled_set_t scaled4_q;
-  vec_acc_t complex5_q;
+  recoded_t b_re1_q;
+  recoded_t b_im1_q;
+  partial_set_t partial2_q;
+  round_bit_t round_bit2_q;
+  logic round_wrap2_q;
+  scaled_set_t scaled3_q;
+  vec_acc_t complex4_q;
+  vec_acc_t addend4_q;
   vec_acc_t acc_q[VecCols];
   vec_acc_t result_q;
   vec_acc_t sum;
+  logic forward;
 
   // control
   always_ff @(posedge clk) begin
@@ -93,86 +167,76 @@ module qh_mvu_lane
       ctl2_q <= '0;
       ctl3_q <= '0;
       ctl4_q <= '0;
-      ctl5_q <= '0;
     end else begin
       ctl1_q <= in_ctl;
       ctl2_q <= ctl1_q;
       ctl3_q <= ctl2_q;
       ctl4_q <= ctl3_q;
-      ctl5_q <= ctl4_q;
     end
   end
 
-  // operands
+  // operands, b recoded
   always_ff @(posedge clk) begin
-    if (in_ctl.valid) begin
-      a1_q <= in_a;
-      b1_q <= in_b;
-    end
+    a1_q <= in_a;
+    b_re1_q <= recode(in_b.re);
+    b_im1_q <= recode(in_b.im);
   end
 
   // partial products
   always_ff @(posedge clk) begin
-    if (ctl1_q.valid) begin
-      split2_q.rr <= split_mul(a1_q.re, b1_q.re, ctl1_q.shift);
-      split2_q.ii <= split_mul(a1_q.im, b1_q.im, ctl1_q.shift);
-      split2_q.ri <= split_mul(a1_q.re, b1_q.im, ctl1_q.shift);
-      split2_q.ir <= split_mul(a1_q.im, b1_q.re, ctl1_q.shift);
-    end
+    partial2_q.rr <= booth_mul(a1_q.re, b_re1_q);
+    partial2_q.ii <= booth_mul(a1_q.im, b_im1_q);
+    partial2_q.ri <= booth_mul(a1_q.re, b_im1_q);
+    partial2_q.ir <= booth_mul(a1_q.im, b_re1_q);
+    round_bit2_q  <= round_bit(ctl1_q.shift);
+    round_wrap2_q <= ctl1_q.shift == VecShiftWidth'(RoundWrapShift);
   end
 
-  // whole products
+  // whole products, shifted
   always_ff @(posedge clk) begin
-    if (ctl2_q.valid) begin
-      product3_q.rr <= join_halves(split2_q.rr);
-      product3_q.ii <= join_halves(split2_q.ii);
-      product3_q.ri <= join_halves(split2_q.ri);
-      product3_q.ir <= join_halves(split2_q.ir);
-    end
-  end
-
-  // product shift
-  always_ff @(posedge clk) begin
-    if (ctl3_q.valid) begin
-      scaled4_q.rr <= scale_down(product3_q.rr, ctl3_q.shift);
-      scaled4_q.ii <= scale_down(product3_q.ii, ctl3_q.shift);
-      scaled4_q.ri <= scale_down(product3_q.ri, ctl3_q.shift);
-      scaled4_q.ir <= scale_down(product3_q.ir, ctl3_q.shift);
-    end
+    scaled3_q.rr <= scale_down(partial2_q.rr, round_bit2_q, round_wrap2_q, ctl2_q.shift);
+    scaled3_q.ii <= scale_down(partial2_q.ii, round_bit2_q, round_wrap2_q, ctl2_q.shift);
+    scaled3_q.ri <= scale_down(partial2_q.ri, round_bit2_q, round_wrap2_q, ctl2_q.shift);
+    scaled3_q.ir <= scale_down(partial2_q.ir, round_bit2_q, round_wrap2_q, ctl2_q.shift);
   end
 
   // complex product, conj selects conj(a) * b
   always_ff @(posedge clk) begin
-    if (ctl4_q.valid) begin
-      if (ctl4_q.conj) begin
-        complex5_q.re <= scaled4_q.rr + scaled4_q.ii;
-        complex5_q.im <= scaled4_q.ri - scaled4_q.ir;
-      end else begin
-        complex5_q.re <= scaled4_q.rr - scaled4_q.ii;
-        complex5_q.im <= scaled4_q.ri + scaled4_q.ir;
-      end
+    if (ctl3_q.conj) begin
+      complex4_q.re <= scaled3_q.rr + scaled3_q.ii;
+      complex4_q.im <= scaled3_q.ri - scaled3_q.ir;
+    end else begin
+      complex4_q.re <= scaled3_q.rr - scaled3_q.ii;
+      complex4_q.im <= scaled3_q.ri + scaled3_q.ir;
+    end
+  end
+
+  // The accumulator of a tag is selected a cycle ahead, and the sum being written is forwarded
+  // when the next micro-op uses the same tag, to keep the tag select out of the adder's cycle.
+  assign forward = ctl4_q.valid && ctl4_q.accumulate && ctl4_q.tag == ctl3_q.tag;
+
+  always_ff @(posedge clk) begin
+    if (!ctl3_q.accumulate || ctl3_q.first) begin
+      addend4_q <= '0;
+    end else if (forward) begin
+      addend4_q <= sum;
+    end else begin
+      addend4_q <= acc_q[ctl3_q.tag];
     end
   end
 
   // accumulate by tag
-  always_comb begin
-    sum = complex5_q;
-    if (ctl5_q.accumulate && !ctl5_q.first) begin
-      sum.re = acc_q[ctl5_q.tag].re + complex5_q.re;
-      sum.im = acc_q[ctl5_q.tag].im + complex5_q.im;
-    end
-  end
+  assign sum.re = addend4_q.re + complex4_q.re;
+  assign sum.im = addend4_q.im + complex4_q.im;
 
   always_ff @(posedge clk) begin
-    if (ctl5_q.valid) begin
-      result_q <= sum;
-      if (ctl5_q.accumulate) begin
-        acc_q[ctl5_q.tag] <= sum;
-      end
+    result_q <= sum;
+    if (ctl4_q.valid && ctl4_q.accumulate) begin
+      acc_q[ctl4_q.tag] <= sum;
     end
   end
 
   assign out_result = result_q;
-  assign busy = ctl1_q.valid || ctl2_q.valid || ctl3_q.valid || ctl4_q.valid || ctl5_q.valid;
+  assign busy = ctl1_q.valid || ctl2_q.valid || ctl3_q.valid || ctl4_q.valid;
 
 endmodule

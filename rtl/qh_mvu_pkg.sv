@@ -9,11 +9,13 @@ package qh_mvu_pkg;
   localparam int unsigned PairWidth = $clog2(ElemPairs);
   localparam int unsigned TagWidth = 2;
 
-  // multiplier split: b = hi * 2^9 + lo, lo unsigned
-  localparam int unsigned LowWidth = 9;
-  localparam int unsigned HighWidth = MantWidth - LowWidth;
+  // lane multipliers
   localparam int unsigned ProductWidth = 2 * MantWidth;
-  localparam int unsigned PartialWidth = MantWidth + LowWidth + 1;
+  localparam int unsigned BoothDigits = MantWidth / 2;
+
+  // the rounding constant wraps as in a 28-bit product of a and the 9 low bits of b
+  localparam int unsigned LowWidth = 9;
+  localparam int unsigned RoundWrapShift = MantWidth + LowWidth + 1;
 
   // product shifts fixed by the engine
   localparam int unsigned MatvecShift = 6;
@@ -32,8 +34,8 @@ package qh_mvu_pkg;
   localparam int unsigned TriIndexWidth = $clog2(TriEntries);
   localparam int unsigned TriLaneWidth = $clog2(TriRowEntries);
 
-  // pipeline: issue, six lane stages, then the result stage
-  localparam int unsigned LaneLatency = 6;
+  // pipeline: issue, five lane stages, then the result stage
+  localparam int unsigned LaneLatency = 5;
   localparam int unsigned MetaStages = LaneLatency + 1;
 
   typedef enum logic [1:0] {

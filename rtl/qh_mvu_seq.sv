@@ -66,7 +66,10 @@ module qh_mvu_seq
   typedef logic [VecCols-1:0][VecColWidth-1:0] col_list_t;
 
   seq_state_e state_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the mask is used up at the grant, as the column list and the touched columns
   vec_cmd_t cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic port_q;
   logic started_q;
   col_list_t list_q;
@@ -80,6 +83,8 @@ module qh_mvu_seq
   vec_cmd_t next_cmd;
   col_list_t next_list;
   logic [VecColWidth-1:0] next_last;
+  col_mask_t touch_v_q;
+  col_mask_t touch_z_q;
   col_mask_t reads_v;
   col_mask_t reads_z;
   col_mask_t writes_v;
@@ -137,54 +142,61 @@ module qh_mvu_seq
   assign gnt[0] = rst_n && accept && !take_port;
   assign gnt[1] = rst_n && accept && take_port;
 
-  // columns each command reads and writes
+  // columns a command reads and writes, registered with it
   always_comb begin
     reads_v  = '0;
     reads_z  = '0;
     writes_v = '0;
     writes_z = '0;
     for (int p = 0; p < VecCols; p++) begin
-      if (cmd_q.mask[p]) begin
-        case (cmd_q.op)
+      if (next_cmd.mask[p]) begin
+        case (next_cmd.op)
           VecMatvec: begin
             reads_v[p]  = 1'b1;
             writes_z[p] = 1'b1;
           end
           VecXmq:  reads_v[p] = 1'b1;
           VecDot: begin
-            if (cmd_q.x_in_z[p]) begin
-              reads_z[cmd_q.x_col[p]] = 1'b1;
+            if (next_cmd.x_in_z[p]) begin
+              reads_z[next_cmd.x_col[p]] = 1'b1;
             end else begin
-              reads_v[cmd_q.x_col[p]] = 1'b1;
+              reads_v[next_cmd.x_col[p]] = 1'b1;
             end
-            if (!cmd_q.ext) begin
-              reads_z[cmd_q.y_col[p]] = 1'b1;
+            if (!next_cmd.ext) begin
+              reads_z[next_cmd.y_col[p]] = 1'b1;
             end
           end
           VecAxpy: begin
-            reads_v[cmd_q.x_col[p]]  = 1'b1;
-            reads_z[cmd_q.y_col[p]]  = 1'b1;
-            writes_z[cmd_q.y_col[p]] = 1'b1;
+            reads_v[next_cmd.x_col[p]]  = 1'b1;
+            reads_z[next_cmd.y_col[p]]  = 1'b1;
+            writes_z[next_cmd.y_col[p]] = 1'b1;
           end
           default: ;
         endcase
       end
     end
-    case (cmd_q.op)
+    case (next_cmd.op)
       VecScale: begin
-        reads_z[cmd_q.x_col[0]]  = 1'b1;
-        writes_v[cmd_q.x_col[0]] = 1'b1;
+        reads_z[next_cmd.x_col[0]]  = 1'b1;
+        writes_v[next_cmd.x_col[0]] = 1'b1;
       end
       VecLoad: begin
-        writes_v[cmd_q.x_col[0]] = !cmd_q.to_z;
-        writes_z[cmd_q.x_col[0]] = cmd_q.to_z;
+        writes_v[next_cmd.x_col[0]] = !next_cmd.to_z;
+        writes_z[next_cmd.x_col[0]] = next_cmd.to_z;
       end
-      VecRead: reads_v[cmd_q.x_col[0]] = 1'b1;
+      VecRead: reads_v[next_cmd.x_col[0]] = 1'b1;
       default: ;
     endcase
   end
 
-  assign hazard = |((reads_v | writes_v) & pend_v) || |((reads_z | writes_z) & pend_z);
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      touch_v_q <= reads_v | writes_v;
+      touch_z_q <= reads_z | writes_z;
+    end
+  end
+
+  assign hazard = |(touch_v_q & pend_v) || |(touch_z_q & pend_z);
   assign clear  = started_q || (!hazard && (cmd_q.op != VecRead || !inflight));
 
   // loop limits
