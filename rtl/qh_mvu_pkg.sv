@@ -30,7 +30,7 @@ package qh_mvu_pkg;
   localparam int unsigned ColumnTop = MantWidth - 1 - ZeroHeadroom;
 
   // triangle prefetch
-  localparam int unsigned EntryFifoDepth = 6;
+  localparam int unsigned EntryFifoDepth = 5;
   localparam int unsigned TriIndexWidth = $clog2(TriEntries);
   localparam int unsigned TriLaneWidth = $clog2(TriRowEntries);
 
