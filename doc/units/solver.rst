@@ -140,10 +140,14 @@ load       V[x_col[0]] (Z when ``to_z``) elements 4 chunk to 4 chunk + 3 =
 read       value[0..3] = V[x_col[0]] elements 4 chunk to 4 chunk + 3.
 ========== ==================================================================
 
-Every product of two 18-bit parts is rounded half up before it is summed,
-with the rounding constant carried in the low partial product. Matvec shifts
-its products by 6 and dot by 8. The shift of axpy, scale and xmq is at least
-4, so every sum fits 32 bits.
+Every product of two 18-bit parts is rounded half up before it is summed, so
+a product shifted right by s has 2^(s-1) added first. Matvec shifts its
+products by 6 and dot by 8. The shift of axpy, scale and xmq is at least 4,
+so every sum fits 32 bits. The rounding constant keeps the 28-bit width of
+the partial product of a with the nine low bits of b, where it was first
+carried. A shift of 28 therefore adds -2^27 when that partial product is at
+or above zero and +2^27 when it is negative, and a shift above 28 adds no
+constant.
 
 Pipeline
 ~~~~~~~~
@@ -155,22 +159,33 @@ and lane 1 the odd ones, and both run in lockstep on the same micro-op.
 cycle  stage
 ====== ===============================================================
 0      micro-op issued, file operands read
-1      operands registered
-2      eight 18x9 partial products with the rounding constant
-3      four products joined, a 28-bit add each
-4      product shift
-5      complex sum
-6      accumulate into one of four registers, or pass the product
-7      lane sum (matvec, dot), difference (axpy, xmq) or pass (scale)
+1      operands registered, b recoded into nine radix-4 Booth digits
+2      Booth rows of the four real products reduced to carry-save form
+3      carry-save halves and rounding constant added, product shift
+4      complex sum, accumulator of the tag selected
+5      accumulate into one of four registers, or pass the product
+6      lane sum (matvec, dot), difference (axpy, xmq) or pass (scale)
 ====== ===============================================================
 
-A result is written or answered at the end of cycle 7. A dot of P pairs over
-32 elements taken in cycle a answers in cycle a + 16P + 8, and a dot over an
-eight-element chunk in cycle a + 4P + 8.
+A result is written or answered at the end of cycle 6. A dot of P pairs over
+32 elements taken in cycle a answers in cycle a + 16P + 7, and a dot over an
+eight-element chunk in cycle a + 4P + 7.
 
 A command that reads or writes a column with a write still in the pipeline
 waits before its first micro-op, so commands may be issued back to back
-without hazards. A read waits until the pipeline is empty.
+without hazards. A read waits until the pipeline is empty, then takes its
+four elements as two pairs in two cycles.
+
+Vector files
+~~~~~~~~~~~~
+
+V and Z are flops, 4 columns of 32 elements of 18+18 bits each, and Z keeps
+the element shift of the matvec in progress beside every element. Each file
+has one write port of four elements. Loads, axpy and scale results,
+normalized matvec elements and renormalized pairs all use it, and a load
+waits while a pair result is written to the same file. The lanes read one
+element pair from each file per cycle through a one-hot select of column and
+pair.
 
 Matvec
 ~~~~~~
@@ -182,7 +197,7 @@ cycles. An entry with j >= i is read as stored, one with j < i is read at
 (j, i) and conjugated in the multiplier. Every stored entry is therefore read
 once for each matrix row it belongs to. The triangle is read one entry a
 read, two reads a pair, through two address stages, the two-cycle triangle
-latency and a lane-select register into a queue of six entries per lane.
+latency and a lane-select register into a queue of five entries per lane.
 Reads are issued only against free queue space.
 
 The 32-bit sum of each element is normalized to an 18-bit mantissa with its
@@ -194,10 +209,10 @@ follows the renormalization.
 =========== ====================================
 d           matvec, command to answer (cycles)
 =========== ====================================
-4           2,134
-3           1,606
-2           1,078
-1           1,061
+4           2,133
+3           1,605
+2           1,077
+1           1,060
 =========== ====================================
 
 Orthogonal iteration (qh_mgs)
@@ -336,15 +351,15 @@ Measured in the unit test at d = 4.
 ========================================================== ======================
 span                                                       cycles
 ========================================================== ======================
-one iteration (matvec 2,134, Rayleigh and MGS 804)         2,938
-``matrix.valid`` to ``commit_req``, rank 4, 8 iterations   26,147
-projector at rank 1, 2, 3, 4                               580, 952, 1,323, 1,699
+one iteration (matvec 2,133, Rayleigh and MGS 791)         2,924
+``matrix.valid`` to ``commit_req``, rank 4, 8 iterations   26,045
+projector at rank 1, 2, 3, 4                               574, 946, 1,317, 1,693
 zero matrix, ``matrix.valid`` to ``commit_req``            28
 ========================================================== ======================
 
 With the ACM pass (1,170), ``qh_bfp`` (50) and the wait for a spectrum
 boundary (1,536) from the budget, a window close reaches the first spectrum on
-new weights after 28,903 cycles at rank 4 with eight iterations, against the
+new weights after 28,801 cycles at rank 4 with eight iterations, against the
 target of 40,000. The projector reads every row three times, because a beam's
 power of two needs its largest projected weight before any row can be
 written, and there is no storage for w'.
@@ -355,10 +370,10 @@ Checkers
 ``qh_mvu_checker``, ``qh_mgs_checker`` and ``qh_proj_checker`` are bound into
 the three units. They assert quiet outputs during reset, the request and grant
 rules of every port, command legality and one answer per answering command,
-triangle rows in range and only during a matvec, a bounded matvec, one host
-read at a time, a remap clearing the warm start, the lock covering every
-quiescent read and released before the commit, a single commit per solve and
-a rank equal to the population count of the mask.
+triangle rows in range and only during a matvec, a bounded matvec, one writer
+per vector file, one host read at a time, a remap clearing the warm start, the
+lock covering every quiescent read and released before the commit, a single
+commit per solve and a rank equal to the population count of the mask.
 
 Unit test
 ---------

@@ -91,15 +91,15 @@ sched    6,302   749        +442          +23
 regs     11,457  1,560      +813          +12
 dma      8,503   1,278      +349          +7
 ingest   44,395  7,067      +362          -0.2
-mvu      130,443 16,892     +61           +24
+mvu      83,850  11,981     +191          +24
 mgs      24,509  8,616      +213          -7
 proj     42,716  5,264      +277          +23
 ======== ======= ========== ============= ============
 
-The ``qh_mvu`` and ``qh_ingest`` figures come from RTL that was still being
-completed and has changed a little since, so they are preliminary. The other
-units were synthesized from their present RTL, ``qh_dma``, ``qh_mgs`` and
-``qh_proj`` after their fixes.
+The ``qh_ingest`` figures come from RTL that was still being completed and
+has changed a little since, so they are preliminary. The other units were
+synthesized from their present RTL, ``qh_dma``, ``qh_mgs`` and ``qh_proj``
+after their fixes and ``qh_mvu`` after the rework below.
 
 Setup fixes
 -----------
@@ -120,6 +120,50 @@ The multiplier stage of ``qh_bf`` is its worst path (``u_array.sample_re``
 to ``u_cmac.k1``, +131 ps), followed by the four-beat accumulator
 (``u_acc.acc``, +138 ps). The scaling stage is not among its ten worst
 endpoints.
+
+ABC keeps the delay of the longest path it sees in a unit and recovers area
+on every other path up to that delay, turning fast adders into ripple chains
+where they fit. The adders of a unit therefore end close to its worst slack,
+and shortening the longest cycle raises the slack of the others too.
+
+Vector engine rework
+--------------------
+
+``qh_mvu`` was reworked for area and setup margin with bit-identical results.
+The first run gave 130,443 cells, 16,892 um2 and +61 ps, with two thirds of
+the area in the V and Z files, whose elements each took up to four writers
+through a priority chain and fed three read ports indexed by column and
+element. Each file now has one write port of four elements and two pair reads
+through a one-hot select, and the read command uses a lane port. Each lane
+forms a real product from nine radix-4 Booth rows reduced to carry-save form,
+instead of two partial multipliers joined in a further stage, so the lane is
+one stage shorter.
+
+The table gives the modules of a run with the hierarchy kept
+(``SYNTH_HIERARCHICAL=1``), whose totals exceed those of the flattened run
+above.
+
+================ ============ =========== =========== ==========
+module           cells before area before cells after area after
+                              (um2)                   (um2)
+================ ============ =========== =========== ==========
+``u_file``       104,846      12,019      44,347      6,793
+two lanes        31,027       3,842       24,942      3,257
+``qh_mvu`` own   8,163        1,104       7,193       1,005
+``u_seq``        4,208        527         4,110       509
+``u_tri``        4,092        513         3,722       461
+``u_norm``       1,497        204         1,550       204
+total            153,833      18,209      85,864      12,228
+================ ============ =========== =========== ==========
+
+The worst path before was the lane accumulator, where the tag select of the
+four accumulators sat in front of the adder (+61 ps). The accumulator is now
+selected a cycle ahead with the sum being written forwarded, the result stage
+decodes its operation a cycle ahead, and pending writes and the columns a
+command touches are registered, which takes the hazard decode out of the
+grant path. The worst path is now the product shift in the lane
+(``u_lane.round_wrap2_q`` to ``u_lane.scaled3_q``, +191 ps), where the
+rounding constant and the shift amount fan out to all eight products.
 
 Hold failures
 -------------
