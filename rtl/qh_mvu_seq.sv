@@ -15,6 +15,7 @@ module qh_mvu_seq
     input col_mask_t pend_z,
     input logic      inflight,
     input logic      renorm_busy,
+    input logic      load_blocked,
 
     // triangle entries
     input  logic      entries_ready,
@@ -23,17 +24,17 @@ module qh_mvu_seq
     output col_mask_t mv_mask,
 
     // micro-op
-    output lane_ctl_t [    NumLanes-1:0] lane_ctl,
-    output uop_meta_t                    meta,
-    output src_a_e                       src_a,
-    output src_b_e                       src_b,
-    output src_c_e                       src_c,
-    output logic      [ VecColWidth-1:0] v_col,
-    output logic      [VecElemWidth-1:0] v_elem,
-    output logic      [ VecColWidth-1:0] z_col,
-    output logic      [VecElemWidth-1:0] z_elem,
-    output mant_t                        scalar,
-    output mant_t     [    NumLanes-1:0] data,
+    output lane_ctl_t [   NumLanes-1:0] lane_ctl,
+    output uop_meta_t                   meta,
+    output src_a_e                      src_a,
+    output src_b_e                      src_b,
+    output src_c_e                      src_c,
+    output logic      [VecColWidth-1:0] v_col,
+    output logic      [  PairWidth-1:0] v_pair,
+    output logic      [VecColWidth-1:0] z_col,
+    output logic      [  PairWidth-1:0] z_pair,
+    output mant_t                       scalar,
+    output mant_t     [   NumLanes-1:0] data,
 
     // load, read and renormalization
     output logic                      load_en,
@@ -41,9 +42,9 @@ module qh_mvu_seq
     output logic  [  VecColWidth-1:0] load_col,
     output logic  [VecChunkWidth-1:0] load_group,
     output mant_t [     GroupLen-1:0] load_data,
-    output logic  [  VecColWidth-1:0] group_col,
-    output logic  [VecChunkWidth-1:0] group_index,
     output logic                      renorm_en,
+    output logic                      read_step,
+    output logic                      read_half,
     output logic                      read_done,
     output logic                      matvec_done,
     output logic                      port
@@ -65,7 +66,10 @@ module qh_mvu_seq
   typedef logic [VecCols-1:0][VecColWidth-1:0] col_list_t;
 
   seq_state_e state_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the mask is used up at the grant, as the column list and the touched columns
   vec_cmd_t cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic port_q;
   logic started_q;
   col_list_t list_q;
@@ -79,6 +83,8 @@ module qh_mvu_seq
   vec_cmd_t next_cmd;
   col_list_t next_list;
   logic [VecColWidth-1:0] next_last;
+  col_mask_t touch_v_q;
+  col_mask_t touch_z_q;
   col_mask_t reads_v;
   col_mask_t reads_z;
   col_mask_t writes_v;
@@ -99,7 +105,7 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_last;
   logic [VecColWidth-1:0] col;
   logic [VecElemWidth-1:0] elem;
-  logic [VecElemWidth-1:0] chunk_elem;
+  logic [PairWidth-1:0] chunk_pair;
 
   // set bits of a mask in ascending order
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
@@ -136,54 +142,61 @@ module qh_mvu_seq
   assign gnt[0] = rst_n && accept && !take_port;
   assign gnt[1] = rst_n && accept && take_port;
 
-  // columns each command reads and writes
+  // columns a command reads and writes, registered with it
   always_comb begin
     reads_v  = '0;
     reads_z  = '0;
     writes_v = '0;
     writes_z = '0;
     for (int p = 0; p < VecCols; p++) begin
-      if (cmd_q.mask[p]) begin
-        case (cmd_q.op)
+      if (next_cmd.mask[p]) begin
+        case (next_cmd.op)
           VecMatvec: begin
             reads_v[p]  = 1'b1;
             writes_z[p] = 1'b1;
           end
           VecXmq:  reads_v[p] = 1'b1;
           VecDot: begin
-            if (cmd_q.x_in_z[p]) begin
-              reads_z[cmd_q.x_col[p]] = 1'b1;
+            if (next_cmd.x_in_z[p]) begin
+              reads_z[next_cmd.x_col[p]] = 1'b1;
             end else begin
-              reads_v[cmd_q.x_col[p]] = 1'b1;
+              reads_v[next_cmd.x_col[p]] = 1'b1;
             end
-            if (!cmd_q.ext) begin
-              reads_z[cmd_q.y_col[p]] = 1'b1;
+            if (!next_cmd.ext) begin
+              reads_z[next_cmd.y_col[p]] = 1'b1;
             end
           end
           VecAxpy: begin
-            reads_v[cmd_q.x_col[p]]  = 1'b1;
-            reads_z[cmd_q.y_col[p]]  = 1'b1;
-            writes_z[cmd_q.y_col[p]] = 1'b1;
+            reads_v[next_cmd.x_col[p]]  = 1'b1;
+            reads_z[next_cmd.y_col[p]]  = 1'b1;
+            writes_z[next_cmd.y_col[p]] = 1'b1;
           end
           default: ;
         endcase
       end
     end
-    case (cmd_q.op)
+    case (next_cmd.op)
       VecScale: begin
-        reads_z[cmd_q.x_col[0]]  = 1'b1;
-        writes_v[cmd_q.x_col[0]] = 1'b1;
+        reads_z[next_cmd.x_col[0]]  = 1'b1;
+        writes_v[next_cmd.x_col[0]] = 1'b1;
       end
       VecLoad: begin
-        writes_v[cmd_q.x_col[0]] = !cmd_q.to_z;
-        writes_z[cmd_q.x_col[0]] = cmd_q.to_z;
+        writes_v[next_cmd.x_col[0]] = !next_cmd.to_z;
+        writes_z[next_cmd.x_col[0]] = next_cmd.to_z;
       end
-      VecRead: reads_v[cmd_q.x_col[0]] = 1'b1;
+      VecRead: reads_v[next_cmd.x_col[0]] = 1'b1;
       default: ;
     endcase
   end
 
-  assign hazard = |((reads_v | writes_v) & pend_v) || |((reads_z | writes_z) & pend_z);
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      touch_v_q <= reads_v | writes_v;
+      touch_z_q <= reads_z | writes_z;
+    end
+  end
+
+  assign hazard = |(touch_v_q & pend_v) || |(touch_z_q & pend_z);
   assign clear  = started_q || (!hazard && (cmd_q.op != VecRead || !inflight));
 
   // loop limits
@@ -219,8 +232,10 @@ module qh_mvu_seq
     cmd_done = 1'b0;
     case (state_q)
       SeqRun: begin
-        if (cmd_q.op == VecLoad || cmd_q.op == VecRead) begin
-          cmd_done = clear;
+        if (cmd_q.op == VecLoad) begin
+          cmd_done = load_en;
+        end else if (cmd_q.op == VecRead) begin
+          cmd_done = read_done;
         end else begin
           cmd_done = run_end && cmd_q.op != VecMatvec;
         end
@@ -230,8 +245,13 @@ module qh_mvu_seq
     endcase
   end
 
-  assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear;
-  assign read_done = state_q == SeqRun && cmd_q.op == VecRead && clear;
+  // a load shares its file's write port with pair results and waits while one is written
+  assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear && !load_blocked;
+
+  // a read takes its four elements as two pairs on the lane port
+  assign read_step = state_q == SeqRun && cmd_q.op == VecRead && clear;
+  assign read_half = pair_q[0];
+  assign read_done = read_step && read_half;
   assign matvec_done = state_q == SeqSettle && !renorm_busy;
   assign port = port_q;
 
@@ -275,6 +295,10 @@ module qh_mvu_seq
                 state_q <= SeqDrain;
               end
             end
+            if (read_step) begin
+              started_q <= 1'b1;
+              pair_q    <= pair_q + 1'b1;
+            end
             if (cmd_done) begin
               state_q <= SeqIdle;
             end
@@ -316,7 +340,7 @@ module qh_mvu_seq
 
   // micro-op fields
   assign col = list_q[item_q];
-  assign chunk_elem = {cmd_q.chunk[1:0], pair_q[1:0], 1'b0};
+  assign chunk_pair = {cmd_q.chunk[1:0], pair_q[1:0]};
   assign elem = {pair_q, 1'b0};
 
   always_comb begin
@@ -326,9 +350,9 @@ module qh_mvu_seq
     src_b = SrcBV;
     src_c = SrcCZero;
     v_col = col;
-    v_elem = elem;
+    v_pair = pair_q;
     z_col = col;
-    z_elem = elem;
+    z_pair = pair_q;
     scalar = cmd_q.scalar[col];
     data[0] = cmd_q.data[{pair_q[1:0], 1'b0}];
     data[1] = cmd_q.data[{pair_q[1:0], 1'b1}];
@@ -358,7 +382,7 @@ module qh_mvu_seq
         src_a = cmd_q.x_in_z[col] ? SrcAZ : SrcAV;
         src_b = cmd_q.ext ? SrcBData : SrcBZ;
         v_col = cmd_q.x_col[col];
-        v_elem = cmd_q.ext ? chunk_elem : elem;
+        v_pair = cmd_q.ext ? chunk_pair : pair_q;
         z_col = cmd_q.y_col[col];
         meta.last = pair_q == pair_last;
         meta.final_op = meta.last && item_q == last_item_q;
@@ -391,7 +415,7 @@ module qh_mvu_seq
       VecXmq: begin
         src_a = SrcAScalar;
         src_c = SrcCData;
-        v_elem = chunk_elem;
+        v_pair = chunk_pair;
         meta.tag = pair_q[TagWidth-1:0];
         meta.last = item_q == last_item_q;
         meta.final_op = meta.last && pair_q == LastChunkPair;
@@ -402,12 +426,16 @@ module qh_mvu_seq
           lane_ctl[lane].shift = cmd_q.shift[0];
         end
       end
+      VecRead: begin
+        v_col  = cmd_q.x_col[0];
+        v_pair = {cmd_q.chunk, pair_q[0]};
+      end
       default: ;
     endcase
 
     if (state_q == SeqRenorm) begin
       z_col  = col;
-      z_elem = elem;
+      z_pair = pair_q;
     end
 
     meta.valid = issue && !idle_slot;
@@ -423,8 +451,6 @@ module qh_mvu_seq
   for (genvar k = 0; k < GroupLen; k++) begin : g_load
     assign load_data[k] = cmd_q.data[k];
   end
-  assign group_col = cmd_q.x_col[0];
-  assign group_index = cmd_q.chunk;
   assign renorm_en = state_q == SeqRenorm;
 
   // seen by the checker
