@@ -14,7 +14,7 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr clean
+.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-test gate-reset clean
 
 all: lint elab test
 
@@ -79,6 +79,50 @@ storage:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# gate level: the make synth netlist of qh_top with the ASAP7 cell models and
+# our own macro models, outside CI
+GATE := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/syn/results/asap7/qh_top/base/1_2_yosys.v
+GATE_TEST ?= beam_unloaded_zero
+GATE_SEED ?= 1
+GATE_TIMEOUT ?= 3600
+STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+STDCELL_COMB = $(addprefix $(STDCELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+  OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+STDCELL_SEQ = $(STDCELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+ASAP7_UDPS := altos_latch altos_latch_r altos_latch_s altos_latch_sr altos_dff altos_dff_err \
+  altos_dff_r altos_dff_r_err altos_dff_s altos_dff_s_err altos_dff_sr altos_dff_sr_err
+
+gate: gate-reset gate-test
+
+gate-inputs:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@for file in $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_SEQ) $(STDCELL_DIR)/dff.v $(STDCELL_DIR)/empty.v \
+	  $$(cat $(ASAP7_F)); do \
+	  test -s $$file || { echo "gate: $$file is missing"; exit 1; }; \
+	done
+
+# Verilator cannot read the UDP tables of the cell models, so their guard
+# macros are predefined and the flops come from the platform's dff.v and our
+# own DFFHQx4 model instead of the SEQ file.
+gate-test: gate-inputs
+	mkdir -p $(GATE)/test
+	timeout $(GATE_TIMEOUT) $(VERILATOR) --cc --exe --build -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+	  -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" --timescale 1ns/1ps $(addprefix -D_udp_def_,$(addsuffix _,$(ASAP7_UDPS))) \
+	  --top-module qh_top $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_DIR)/dff.v dv/gate/asap7_dffhqx4.v \
+	  $(STDCELL_DIR)/empty.v -f $(ASAP7_F) -f dv/tb/files.f -Mdir $(GATE)/test/obj -o Vqh_top >$(GATE)/test/build.log 2>&1 \
+	  || { tail -40 $(GATE)/test/build.log; echo "gate-test: Verilator build failed or ran past $(GATE_TIMEOUT) s"; exit 1; }
+	timeout $(GATE_TIMEOUT) $(GATE)/test/obj/Vqh_top --test $(GATE_TEST) --seed $(GATE_SEED) +verilator+rand+reset+2 | tee $(GATE)/test/run.log
+	grep -q "^TEST PASSED $(GATE_TEST)" $(GATE)/test/run.log
+
+gate-reset: gate-inputs
+	mkdir -p $(GATE)/reset
+	iverilog -g2012 -o $(GATE)/reset/tb_qh_gate_reset.vvp -s tb_qh_gate_reset rtl/qh_pkg.sv \
+	  $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_SEQ) $(STDCELL_DIR)/empty.v $$(cat $(ASAP7_F)) \
+	  dv/gate/tb_qh_gate_reset.sv >$(GATE)/reset/build.log 2>&1 || { tail -40 $(GATE)/reset/build.log; exit 1; }
+	vvp -n $(GATE)/reset/tb_qh_gate_reset.vvp | tee $(GATE)/reset/run.log
+	grep -q "^TEST PASSED gate_reset" $(GATE)/reset/run.log
 
 # the CI run: coverage runs the unit benches and the top-level list, with assertions on
 ci: lint elab coverage formal mutants-ci
