@@ -991,6 +991,30 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
      - a solve that ends after its slot's generation changed, so its columns
        are not kept: solver_remap_in_flight and the solver unit testbench
 
+Stress tests
+------------
+
+The tests in ``dv/tb/tests_stress.cpp`` look for hangs and data corruption
+where host accesses, bus errors and table rewrites meet a stream at one beat a
+cycle. Each checks every delivered spectrum against the model as above, and an
+output watch fails the test when no beat is taken for 8,192 cycles while input
+is accepted and ready is not held low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - stress_host_storm
+     - 1,300 spectra at one beat a cycle with every slot mapped to a channel never loaded, export and statistics records on, random ready (80% per cycle, 80% in bursts of up to 700, 97%, or held low for 2,000 to 6,000 cycles), stalls on every AXI4 channel, write responses held for about 100 cycles or refused, and ``awready`` held past ``AW_TIMEOUT``. Random host accesses in between: every counter (never going back), every RW register against its last write, quiescent and shift window words against the loaded sets, the other windows, ring loads, rewrites of slots 16 to 31 with ``TABLE_STATUS.REJECT`` and the shadow against the model, commits, export and statistics periods, export mask and ``AW_TIMEOUT``, refused ``N_INT`` values and W1C writes. At the end the solver, the table and the ring must go idle, the statistics writer and the ring must still work, and the counters must equal the model (framing, clip, output, weight groups), the records seen on the bus (statistics and export done, truncated, write errors), the due statistics records (done plus skipped), the solved closes (solves done, commits applied plus discarded).
+   * - stress_table_sos_sweep
+     - A ``TABLE_WRITE`` that takes effect from three cycles before to three cycles after the sos that copies an earlier commit, and a ``TABLE_COMMIT`` at the same offsets: the write is in the active table, and the commit applied, at that sos exactly when it takes effect before the sos cycle, otherwise at the next commit or sos. Active and shadow entries, slot generations and ``PENDING`` after each.
+   * - stress_export_write_errors
+     - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model.
+   * - stress_remap_during_solve
+     - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, solves against solved closes, commits applied plus discarded against solves, and every spectrum of the four channels bit-exact on its quiescent set or a projected bank of a slot it was on.
+
 Mutation testing
 ----------------
 
