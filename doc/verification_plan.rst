@@ -819,6 +819,7 @@ Where the documents leave a choice, these tests assume the following.
 * Whether a statistics record and a covariance record come due in the same
   cycle cannot be seen at the ports, so the sweep checks one switch and
   exactly one record at every offset.
+
 Cover points
 ------------
 
