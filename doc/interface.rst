@@ -390,7 +390,7 @@ offset  name           access reset fields
 0x410   RING_HEAD      RO     0     VALUE (15:0)
 0x414   RING_CONTROL   RW     0     ENABLE (0)
 0x418   RING_STATUS    RO     0     BUSY (0), ERROR (1)
-0x420   EXPORT_BASE_LO RW     0     ADDR (31:3): EXPORT_BASE bits 31:3
+0x420   EXPORT_BASE_LO RW     0     ADDR (31:13): EXPORT_BASE bits 31:13
 0x424   EXPORT_BASE_HI RW     0     ADDR (7:0): EXPORT_BASE bits 39:32
 0x428   EXPORT_ENABLE  RW     0     SLOTS (31:0): export slot s when bit s is set
 0x42C   EXPORT_PERIOD  RW     0     VALUE (7:0)
@@ -401,8 +401,10 @@ offset  name           access reset fields
                                     records, 0 stops them
 ======= ============== ====== ===== =============================================
 
-``RING_BASE`` is 16-byte aligned, ``EXPORT_BASE`` 8-byte aligned and
-``STATS_BASE`` 4 KB aligned, so their low address bits read as zero. ``RING_STATUS.ERROR`` is set when the ring stops
+``RING_BASE`` is 16-byte aligned, ``EXPORT_BASE`` 8 KB aligned and
+``STATS_BASE`` 4 KB aligned, so their low address bits read as zero. A write
+of ``EXPORT_BASE`` or ``STATS_BASE`` applies from the next record, and a
+record already on the bus is finished at the base it started with. ``RING_STATUS.ERROR`` is set when the ring stops
 on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
 behaviour is given in the specification, section Host memory.
@@ -594,6 +596,8 @@ statistics record and covariance export due  the covariance record is written, t
 in one cycle                                 record is skipped and counted
 statistics record due while a statistics     the new record is skipped and counted
 record is being written
+write of ``EXPORT_BASE`` or ``STATS_BASE``   the record is finished at its old base, and the
+while a record is being written              new base applies from the next record
 write of ``STATS_PERIOD`` and a boundary in  the boundary is the first of the new count
 the cycle the write takes effect
 export reads and the next ACM pass           the pass waits up to 1,024 cycles from the close,

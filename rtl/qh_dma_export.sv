@@ -80,6 +80,7 @@ module qh_dma_export
   // the export has no use for the magnitude OR
   // verilator lint_off UNUSEDSIGNAL
   close_info_t info;
+  logic [AxiAddrWidth-1:0] record_base;
   // verilator lint_on UNUSEDSIGNAL
   logic [15:0] sequence_number;
   logic [15:0] stats_sequence;
@@ -215,6 +216,7 @@ module qh_dma_export
       state <= StIdle;
       stats_record <= 1'b0;
       info <= '0;
+      record_base <= '0;
       sequence_number <= '0;
       stats_sequence <= '0;
       burst <= '0;
@@ -245,8 +247,14 @@ module qh_dma_export
             truncated <= 1'b0;
             state <= StAddr;
           end
+          // A base written while a record is on the bus applies from the next record, so a
+          // record is never split between two places.
           if (close_due) begin
             info <= close.info;
+            record_base <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
+                AxiAddrWidth'({close.info.slot, {RecordStrideWidth{1'b0}}});
+          end else begin
+            record_base <= {stats_base[AxiAddrWidth-1:StatsPageWidth], {StatsPageWidth{1'b0}}};
           end
         end
 
@@ -254,14 +262,10 @@ module qh_dma_export
           // the final burst carries the status beat, so it waits for every earlier response
           if (!awvalid && (!is_last_burst || all_responses)) begin
             awvalid <= 1'b1;
+            awaddr  <= record_base + AxiAddrWidth'({burst, 7'b0});
             if (stats_record) begin
-              awaddr <= {stats_base[AxiAddrWidth-1:StatsPageWidth], {StatsPageWidth{1'b0}}} +
-                  AxiAddrWidth'({burst, 7'b0});
               awlen <= is_last_burst ? 8'(StatsLastBurstBeats - 1) : 8'(BurstBeats - 1);
             end else begin
-              awaddr <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
-                  AxiAddrWidth'({info.slot, {RecordStrideWidth{1'b0}}}) +
-                  AxiAddrWidth'({burst, 7'b0});
               awlen <= is_last_burst ? 8'(LastBurstBeats - 1) : 8'(BurstBeats - 1);
             end
           end else if (aw_take) begin

@@ -252,6 +252,13 @@ module qh_regs
   logic     table_reject;
   logic     table_wr;
   logic     table_commit;
+  logic     table_write_next;
+  logic     table_commit_next;
+
+  // The table strobes are decoded a stage early and registered, so they reach the table in the
+  // cycle of wen, like every other register, and the boundary that copies the shadow sees them.
+  assign table_write_next  = wr_valid && !wr_reject && wr_word == WordTableWrite;
+  assign table_commit_next = wr_valid && !wr_reject && wr_word == WordTableCommit && wr_data[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,17 +270,17 @@ module qh_regs
       table_wr         <= 1'b0;
       table_commit     <= 1'b0;
     end else begin
-      if (wen && ap_word == WordTableWrite) begin
-        table_channel <= ap_data[7:0];
-        table_slot    <= ap_data[12:8];
-        table_map     <= ap_data[16];
+      if (table_write_next) begin
+        table_channel <= wr_data[7:0];
+        table_slot    <= wr_data[12:8];
+        table_map     <= wr_data[16];
       end
       if (wen && ap_word == WordTableReadSelect) begin
         table_rd_channel <= ap_data[7:0];
         table_rd_shadow  <= ap_data[16];
       end
-      table_wr     <= wen && ap_word == WordTableWrite;
-      table_commit <= wen && ap_word == WordTableCommit && ap_data[0];
+      table_wr     <= table_write_next;
+      table_commit <= table_commit_next;
     end
   end
 
@@ -301,17 +308,17 @@ module qh_regs
   assign ingest_csr.clip_clear_index = ap_word[4:0];
 
   // descriptor ring and export
-  logic [31:4] ring_base_lo;
-  logic [ 7:0] ring_base_hi;
-  logic [15:0] ring_size;
-  logic [15:0] ring_tail;
-  logic        ring_enable;
-  logic        ring_error_flag;
-  logic [31:3] export_base_lo;
-  logic [ 7:0] export_base_hi;
-  logic [31:0] export_enable;
-  logic [ 7:0] export_period;
-  logic [15:0] aw_timeout;
+  logic [ 31:4] ring_base_lo;
+  logic [  7:0] ring_base_hi;
+  logic [ 15:0] ring_size;
+  logic [ 15:0] ring_tail;
+  logic         ring_enable;
+  logic         ring_error_flag;
+  logic [31:13] export_base_lo;
+  logic [  7:0] export_base_hi;
+  logic [ 31:0] export_enable;
+  logic [  7:0] export_period;
+  logic [ 15:0] aw_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -332,7 +339,7 @@ module qh_regs
         WordRingSize: ring_size <= ap_data[15:0];
         WordRingTail: ring_tail <= ap_data[15:0];
         WordRingControl: ring_enable <= ap_data[0];
-        WordExportBaseLo: export_base_lo <= ap_data[31:3];
+        WordExportBaseLo: export_base_lo <= ap_data[31:13];
         WordExportBaseHi: export_base_hi <= ap_data[7:0];
         WordExportEnable: export_enable <= ap_data;
         WordExportPeriod: export_period <= ap_data[7:0];
@@ -346,7 +353,7 @@ module qh_regs
   assign dma_csr.ring_base     = {ring_base_hi, ring_base_lo, 4'h0};
   assign dma_csr.ring_size     = ring_size;
   assign dma_csr.ring_tail     = ring_tail;
-  assign dma_csr.export_base   = {export_base_hi, export_base_lo, 3'h0};
+  assign dma_csr.export_base   = {export_base_hi, export_base_lo, 13'h0000};
   assign dma_csr.export_enable = export_enable;
   assign dma_csr.export_period = export_period;
   assign dma_csr.aw_timeout    = aw_timeout;
@@ -539,7 +546,7 @@ module qh_regs
           WordRingHead: local_data = 32'(dma_csr.ring_head);
           WordRingControl: local_data = 32'(ring_enable);
           WordRingStatus: local_data = 32'({ring_error_flag, dma_csr.ring_busy});
-          WordExportBaseLo: local_data = {export_base_lo, 3'h0};
+          WordExportBaseLo: local_data = {export_base_lo, 13'h0000};
           WordExportBaseHi: local_data = 32'(export_base_hi);
           WordExportEnable: local_data = export_enable;
           WordExportPeriod: local_data = 32'(export_period);
