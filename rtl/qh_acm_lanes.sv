@@ -30,24 +30,10 @@ module qh_acm_lanes
 );
 
   localparam int unsigned IndexWidth = $clog2(NumInputs);
-  localparam int unsigned ProdWidth = 2 * SampleWidth;
-  localparam int unsigned PairWidth = ProdWidth + 1;
   localparam tri_row_idx_t LastRow = tri_row_idx_t'(TriRows - 1);
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [CovWidth-1:0] mag_t;
-
-  typedef struct packed {
-    logic signed [ProdWidth-1:0] re_re;
-    logic signed [ProdWidth-1:0] im_im;
-    logic signed [ProdWidth-1:0] im_re;
-    logic signed [ProdWidth-1:0] re_im;
-  } product_t;
-
-  typedef struct packed {
-    logic signed [PairWidth-1:0] im;
-    logic signed [PairWidth-1:0] re;
-  } pair_t;
 
   // row bookkeeping carried down the pipeline
   typedef struct packed {
@@ -76,12 +62,9 @@ module qh_acm_lanes
   logic s4_first;
   logic s4_last;
 
-  sample_t [TriRowEntries-1:0] operand_a_q;
-  sample_t [TriRowEntries-1:0] operand_b_q;
-  product_t [TriRowEntries-1:0] product_q;
-  pair_t [TriRowEntries-1:0] pair_q;
-  acc_row_t acc_q;
-  acc_row_t sum_q;
+  logic load;
+  acc_row_t sum;
+  mag_t [TriRowEntries-1:0] magnitude;
   mag_t row_or;
   mag_t row_or_q;
   mag_t run_or_q;
@@ -93,12 +76,10 @@ module qh_acm_lanes
       .input_j(input_j)
   );
 
+  assign load = !stall && issue_valid;
+
   always_ff @(posedge clk) begin
-    if (!stall && issue_valid) begin
-      for (int k = 0; k < TriRowEntries; k++) begin
-        operand_a_q[k] <= vector[input_i[k]];
-        operand_b_q[k] <= vector[input_j[k]];
-      end
+    if (load) begin
       s0_write_only <= issue_write_only;
       s0_tag <= '{
           addr: issue_addr,
@@ -107,6 +88,20 @@ module qh_acm_lanes
           last: issue_row == LastRow
       };
     end
+  end
+
+  for (genvar k = 0; k < TriRowEntries; k++) begin : g_entry
+    qh_acm_entry u_entry (
+        .clk       (clk),
+        .load      (load),
+        .index_i   (input_i[k]),
+        .index_j   (input_j[k]),
+        .vector    (vector),
+        .write_only(s2_write_only),
+        .acc       (ram_rdata[k]),
+        .sum       (sum[k]),
+        .magnitude (magnitude[k])
+    );
   end
 
   // valid chain, held at s0 while a port read owns the ram
@@ -139,52 +134,20 @@ module qh_acm_lanes
     s4_last <= s3_tag.last;
   end
 
-  // s0: accumulator read and partial products
-  assign ram_re    = s0_valid && !stall && !s0_write_only;
-  assign ram_raddr = s0_tag.addr;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < TriRowEntries; k++) begin
-      product_q[k].re_re <= operand_a_q[k].re * operand_b_q[k].re;
-      product_q[k].im_im <= operand_a_q[k].im * operand_b_q[k].im;
-      product_q[k].im_re <= operand_a_q[k].im * operand_b_q[k].re;
-      product_q[k].re_im <= operand_a_q[k].re * operand_b_q[k].im;
-    end
-  end
-
-  // s1: x_i * conj(x_j)
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < TriRowEntries; k++) begin
-      pair_q[k].re <= PairWidth'(product_q[k].re_re) + PairWidth'(product_q[k].im_im);
-      pair_q[k].im <= PairWidth'(product_q[k].im_re) - PairWidth'(product_q[k].re_im);
-    end
-    acc_q <= ram_rdata;
-  end
-
-  // s2: accumulate, or start from zero on a window's first snapshot
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < TriRowEntries; k++) begin
-      if (s2_write_only) begin
-        sum_q[k].re <= CovWidth'(pair_q[k].re);
-        sum_q[k].im <= CovWidth'(pair_q[k].im);
-      end else begin
-        sum_q[k].re <= acc_q[k].re + CovWidth'(pair_q[k].re);
-        sum_q[k].im <= acc_q[k].im + CovWidth'(pair_q[k].im);
-      end
-    end
-  end
+  // s0: accumulator read
+  assign ram_re     = s0_valid && !stall && !s0_write_only;
+  assign ram_raddr  = s0_tag.addr;
 
   // s3: write back and magnitude or
   assign ram_we     = s3_valid;
   assign ram_waddr  = s3_tag.addr;
-  assign ram_wdata  = sum_q;
+  assign ram_wdata  = sum;
   assign write_slot = s3_tag.slot;
 
   always_comb begin
     row_or = '0;
     for (int k = 0; k < TriRowEntries; k++) begin
-      row_or |= sum_q[k].re[CovWidth-1] ? -sum_q[k].re : sum_q[k].re;
-      row_or |= sum_q[k].im[CovWidth-1] ? -sum_q[k].im : sum_q[k].im;
+      row_or |= magnitude[k];
     end
   end
 

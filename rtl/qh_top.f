@@ -48,6 +48,7 @@ rtl/qh_wstore_stage.sv
 rtl/qh_wstore_host.sv
 rtl/qh_wstore.sv
 rtl/qh_acm_load.sv
+rtl/qh_acm_entry.sv
 rtl/qh_acm_lanes.sv
 rtl/qh_acm_rdport.sv
 rtl/qh_acm_ctrl.sv

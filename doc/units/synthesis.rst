@@ -336,13 +336,18 @@ qh_bf       189,761 ``bf_cmac`` (2,341, one of     every input of these modules 
                                                    one run. The operand registers and delay
                                                    lines of ``qh_bf_array`` (about 9,000
                                                    cells) are not laid out.
-qh_acm      128,050 ``acm_ctrl`` (20,665),         paths inside the three runs.
-                    ``acm_rdport`` (7,471),        ``qh_acm_lanes`` (78,424) is one module
-                    ``acm_load`` (1,866)           with no sub-module to split at. It and
-                                                   the paths into it are not laid out until
-                                                   the lanes are split in the RTL. The
-                                                   accumulator RAM wrapper (151 macros) is
-                                                   not planned.
+qh_acm      128,050 ``acm_ctrl`` (20,665),         the entry registers its operands and its
+                    ``acm_rdport`` (7,471),        sum, so its multiply and accumulate paths
+                    ``acm_load`` (1,866),          lie whole in its run. Two paths have logic
+                    ``acm_entry`` (5,011, one of   on both sides of its boundary and are
+                    16)                            split between runs: the triangle table of
+                                                   ``qh_acm_lanes`` into the operand select,
+                                                   and the magnitude into the row OR. The
+                                                   entry count is from the flow's synthesis
+                                                   of ``qh_acm_entry`` alone. The rest of
+                                                   ``qh_acm_lanes`` (about 1,400 cells) and
+                                                   the accumulator RAM wrapper (151 macros)
+                                                   are not laid out.
 qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their operands, so the
                     2), ``mvu_file`` (27,712),     MAC pipeline lies whole in the lane run.
                     ``mvu_seq`` (2,020),           The operand path from the vector files
