@@ -46,6 +46,8 @@ rtl/qh_bf.sv
 rtl/qh_wstore_bank.sv
 rtl/qh_wstore_stage.sv
 rtl/qh_wstore_host.sv
+rtl/qh_wstore_ram.sv
+rtl/qh_wstore_response.sv
 rtl/qh_wstore.sv
 rtl/qh_acm_load.sv
 rtl/qh_acm_lanes.sv

@@ -10,6 +10,8 @@ rtl/qh_ram_1rw.sv
 rtl/qh_wstore_bank.sv
 rtl/qh_wstore_stage.sv
 rtl/qh_wstore_host.sv
+rtl/qh_wstore_ram.sv
+rtl/qh_wstore_response.sv
 rtl/qh_wstore.sv
 rtl/qh_wstore_checker.sv
 rtl/qh_wstore_bind.sv

@@ -55,6 +55,7 @@ module qh_wstore_host
   logic [WeightIndexWidth-1:0] data_index;
   weight_t weight;
   logic [31:0] word;
+  logic read_valid;
 
   // request held until served
   always_ff @(posedge clk) begin
@@ -136,11 +137,13 @@ module qh_wstore_host
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rvalid <= 1'b0;
+      read_valid <= 1'b0;
     end else begin
-      rvalid <= data_cycle;
+      read_valid <= data_cycle;
     end
   end
+
+  assign rvalid = rst_n && read_valid;
 
   always_ff @(posedge clk) begin
     if (data_cycle) begin

@@ -816,8 +816,10 @@ module tb_qh_wstore;
       check_read();
 
       // white-box coverage of staging forwarding, counted only
-      if (u_dut.s2.valid && !u_dut.s2.projected && u_dut.s2.row_staged) n_staged_rows++;
-      if (u_dut.s2.valid && u_dut.s2.read_shift && u_dut.s2.shift_staged) n_staged_shift++;
+      if (u_dut.u_response.s2.valid && !u_dut.u_response.s2.projected && u_dut.u_response.s2.row_staged)
+        n_staged_rows++;
+      if (u_dut.u_response.s2.valid && u_dut.u_response.s2.read_shift && u_dut.u_response.s2.shift_staged)
+        n_staged_shift++;
 
       for (int s = 0; s < NumSlots; s++) begin
         if (revert.use_projected[s] !== use_m[s]) begin
