@@ -47,7 +47,8 @@ rtl/qh_wstore_bank.sv
 rtl/qh_wstore_stage.sv
 rtl/qh_wstore_host.sv
 rtl/qh_wstore_ram.sv
-rtl/qh_wstore_response.sv
+rtl/qh_wstore_row.sv
+rtl/qh_wstore_read.sv
 rtl/qh_wstore.sv
 rtl/qh_acm_load.sv
 rtl/qh_acm_lanes.sv

@@ -14,19 +14,25 @@ module qh_wstore
 
   localparam int unsigned ProjectedRows = 2 * NumSlots * BeatsPerChannel;
   localparam int unsigned ProjectedAddrWidth = $clog2(ProjectedRows);
+  localparam int unsigned RowParts = 2;
+  localparam int unsigned PartWeights = WeightsPerRow / RowParts;
 
   // request and stage 1
   logic read_projected;
   logic read_bank;
   logic boundary;
   logic s1_valid;
+  channel_t s1_channel;
   beat_t s1_beat;
   slot_t s1_slot;
   logic s1_projected;
   logic s1_bank;
   logic s1_read_shift;
-  logic s1_group;
-  logic s1_loaded;
+  logic s2_valid;
+  beat_t s2_beat;
+  logic s2_projected;
+  logic s2_row_staged;
+  weight_row_t row;
 
   // bank state
   logic [NumSlots-1:0] use_projected;
@@ -42,6 +48,7 @@ module qh_wstore
   logic [5:0] host_bank_shift_index;
 
   // staging and groups
+  logic inside_group_channel;
   logic start_block;
   logic [BeatsPerChannel-1:0] row_take;
   logic shift_take;
@@ -71,6 +78,10 @@ module qh_wstore
   weight_row_t [BeatsPerChannel-1:0] quiescent_rdata;
   weight_row_t projected_rdata;
   shift_word_t shift_rdata;
+
+  // row parts
+  weight_t [RowParts-1:0][BeatsPerChannel-1:0][PartWeights-1:0] quiescent_part;
+  weight_t [RowParts-1:0][BeatsPerChannel-1:0][PartWeights-1:0] stage_part;
 
   qh_wstore_bank u_bank (
       .clk                (clk),
@@ -136,24 +147,73 @@ module qh_wstore
       .group_done       (group_done)
   );
 
+  // wread, wproj and csr each go whole to one sub-module, because synthesis ties
+  // low a modport output that a sub-module leaves undriven
+  qh_wstore_read u_read (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wread               (wread),
+      .read_projected      (read_projected),
+      .read_bank           (read_bank),
+      .s1_valid            (s1_valid),
+      .s1_channel          (s1_channel),
+      .s1_beat             (s1_beat),
+      .s1_slot             (s1_slot),
+      .s1_projected        (s1_projected),
+      .s1_bank             (s1_bank),
+      .s1_read_shift       (s1_read_shift),
+      .group_active        (group_active),
+      .group_start         (group_start),
+      .group_channel       (group_channel),
+      .row_written         (row_written),
+      .shift_written       (shift_written),
+      .stage_shift         (stage_shift),
+      .loaded              (loaded),
+      .inside_group_channel(inside_group_channel),
+      .bank_shift_word     (bank_shift_word),
+      .shift_rdata         (shift_rdata),
+      .s2_valid            (s2_valid),
+      .s2_beat             (s2_beat),
+      .s2_projected        (s2_projected),
+      .s2_row_staged       (s2_row_staged),
+      .row                 (row)
+  );
+
+  for (genvar part = 0; part < RowParts; part++) begin : g_row
+    for (genvar beat = 0; beat < BeatsPerChannel; beat++) begin : g_beat
+      assign quiescent_part[part][beat] = quiescent_rdata[beat][part*PartWeights+:PartWeights];
+      assign stage_part[part][beat] = stage_rows[beat][part*PartWeights+:PartWeights];
+    end
+
+    qh_wstore_row #(
+        .Weights(PartWeights)
+    ) u_row (
+        .clk            (clk),
+        .s2_valid       (s2_valid),
+        .s2_beat        (s2_beat),
+        .s2_projected   (s2_projected),
+        .s2_row_staged  (s2_row_staged),
+        .quiescent_rdata(quiescent_part[part]),
+        .projected_rdata(projected_rdata[part*PartWeights+:PartWeights]),
+        .stage_rows     (stage_part[part]),
+        .row            (row[part*PartWeights+:PartWeights])
+    );
+  end
+
   qh_wstore_ram u_ram (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .wread                 (wread),
       .wproj                 (wproj),
       .csr                   (csr),
-      .read_projected        (read_projected),
-      .read_bank             (read_bank),
       .s1_valid              (s1_valid),
+      .s1_channel            (s1_channel),
       .s1_beat               (s1_beat),
       .s1_slot               (s1_slot),
       .s1_projected          (s1_projected),
       .s1_bank               (s1_bank),
       .s1_read_shift         (s1_read_shift),
-      .s1_group              (s1_group),
-      .s1_loaded             (s1_loaded),
       .group_active          (group_active),
-      .group_start           (group_start),
+      .inside_group_channel  (inside_group_channel),
       .group_channel         (group_channel),
       .row_written           (row_written),
       .shift_written         (shift_written),
@@ -179,26 +239,6 @@ module qh_wstore
       .commit_applied        (commit_applied),
       .commit_discarded      (commit_discarded),
       .group_done            (group_done)
-  );
-
-  qh_wstore_response u_response (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wread          (wread),
-      .s1_valid       (s1_valid),
-      .s1_beat        (s1_beat),
-      .s1_projected   (s1_projected),
-      .s1_read_shift  (s1_read_shift),
-      .s1_group       (s1_group),
-      .s1_loaded      (s1_loaded),
-      .bank_shift_word(bank_shift_word),
-      .row_written    (row_written),
-      .shift_written  (shift_written),
-      .stage_rows     (stage_rows),
-      .stage_shift    (stage_shift),
-      .quiescent_rdata(quiescent_rdata),
-      .projected_rdata(projected_rdata),
-      .shift_rdata    (shift_rdata)
   );
 
   qh_wstore_host u_host (

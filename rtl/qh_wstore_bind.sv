@@ -24,7 +24,7 @@ bind qh_wstore qh_wstore_checker #(
     .group_active        (group_active),
     .group_done          (group_done),
     .group_channel       (group_channel),
-    .inside_group_channel(u_ram.inside_group_channel),
+    .inside_group_channel(inside_group_channel),
     .lock_req            (wproj.lock_req),
     .lock_req_channel    (wproj.lock_channel),
     .lock_gnt            (wproj.lock_gnt),

@@ -3,27 +3,21 @@ module qh_wstore_ram
 (
     input logic                   clk,
     input logic                   rst_n,
-          qh_wread_if.provider    wread,
           qh_wproj_if.wstore      wproj,
           qh_wstore_csr_if.wstore csr,
 
-    // bank choice of the request
-    input logic read_projected,
-    input logic read_bank,
-
-    // stage 1
-    output logic  s1_valid,
-    output beat_t s1_beat,
-    output slot_t s1_slot,
-    output logic  s1_projected,
-    output logic  s1_bank,
-    output logic  s1_read_shift,
-    output logic  s1_group,
-    output logic  s1_loaded,
+    // stage 1 of the weight read
+    input logic     s1_valid,
+    input channel_t s1_channel,
+    input beat_t    s1_beat,
+    input slot_t    s1_slot,
+    input logic     s1_projected,
+    input logic     s1_bank,
+    input logic     s1_read_shift,
 
     // staging and groups
     input  logic                              group_active,
-    input  logic                              group_start,
+    input  logic                              inside_group_channel,
     input  channel_t                          group_channel,
     input  logic        [BeatsPerChannel-1:0] row_written,
     input  logic                              shift_written,
@@ -61,7 +55,6 @@ module qh_wstore_ram
   localparam int unsigned ShiftWordWidth = $bits(shift_word_t);
   localparam int unsigned ProjectedRows = 2 * NumSlots * BeatsPerChannel;
   localparam int unsigned ProjectedAddrWidth = $clog2(ProjectedRows);
-  localparam beat_t LastBeat = beat_t'(BeatsPerChannel - 1);
 
   typedef logic [ProjectedAddrWidth-1:0] projected_addr_t;
 
@@ -70,30 +63,6 @@ module qh_wstore_ram
     LockRead,
     LockHeld
   } lock_state_e;
-
-  typedef struct packed {
-    logic valid;
-    channel_t channel;
-    beat_t beat;
-    slot_t slot;
-    logic projected;
-    logic bank;
-    logic read_shift;
-    logic group;
-    logic loaded;
-  } read_s1_t;
-
-  read_s1_t s1;
-
-  // request decode
-  logic read_shift;
-  logic shift_tag_valid;
-  channel_t shift_tag_channel;
-  channel_t shift_tag_next;
-  logic last_valid;
-  channel_t last_channel;
-  beat_t last_beat;
-  logic inside_group_channel;
 
   // projector lock
   lock_state_e lock_state;
@@ -122,86 +91,10 @@ module qh_wstore_ram
   logic shift_en;
   channel_t shift_addr;
 
-  // shift table read once per channel visit
-  assign read_shift = wread.req &&
-      (wread.beat == '0 || !shift_tag_valid || shift_tag_channel != wread.channel);
-
-  // a group start drops the held shift of its channel, including one tagged this cycle
-  assign shift_tag_next = read_shift ? wread.channel : shift_tag_channel;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      shift_tag_valid <= 1'b0;
-    end else if (group_start && shift_tag_next == group_channel) begin
-      shift_tag_valid <= 1'b0;
-    end else if (read_shift) begin
-      shift_tag_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    shift_tag_channel <= shift_tag_next;
-  end
-
-  // a group may not start between beats 0 and 3 of its channel
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid <= 1'b0;
-    end else if (wread.req) begin
-      last_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wread.req) begin
-      last_channel <= wread.channel;
-      last_beat <= wread.beat;
-    end
-  end
-
-  always_comb begin
-    if (wread.req) begin
-      inside_group_channel = wread.channel == group_channel && wread.beat != LastBeat;
-    end else begin
-      inside_group_channel = last_valid && last_channel == group_channel && last_beat != LastBeat;
-    end
-  end
-
+  // group start held back by the read or the lock
   assign start_block = inside_group_channel ||
       (lock_state != LockIdle && lock_channel == group_channel) ||
       (lock_accept && wproj.lock_channel == group_channel);
-
-  // stage 1: ram addresses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1.valid <= 1'b0;
-    end else begin
-      s1.valid <= wread.req;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wread.req) begin
-      s1.channel <= wread.channel;
-      s1.beat <= wread.beat;
-      s1.slot <= wread.slot;
-      s1.projected <= read_projected;
-      s1.bank <= read_bank;
-      s1.read_shift <= read_shift;
-      s1.group <= group_active && group_channel == wread.channel;
-      // a read that sees a started group also sees its channel loaded
-      s1.loaded <= loaded[wread.channel] || (group_active && group_channel == wread.channel);
-    end
-  end
-
-  assign s1_valid = s1.valid;
-  assign s1_beat = s1.beat;
-  assign s1_slot = s1.slot;
-  assign s1_projected = s1.projected;
-  assign s1_bank = s1.bank;
-  assign s1_read_shift = s1.read_shift;
-  assign s1_group = s1.group;
-  assign s1_loaded = s1.loaded;
 
   // projector lock
   assign lock_accept = rst_n && wproj.lock_req && lock_state == LockIdle &&
@@ -247,11 +140,11 @@ module qh_wstore_ram
   // ram arbitration: the weight read first, then projector, group and host
   always_comb begin
     for (int beat = 0; beat < BeatsPerChannel; beat++) begin
-      bf_quiescent[beat] = s1.valid && !s1.projected && s1.beat == beat_t'(beat);
+      bf_quiescent[beat] = s1_valid && !s1_projected && s1_beat == beat_t'(beat);
     end
   end
-  assign bf_projected = s1.valid && s1.projected;
-  assign bf_shift = s1.valid && s1.read_shift;
+  assign bf_projected = s1_valid && s1_projected;
+  assign bf_shift = s1_valid && s1_read_shift;
 
   always_comb begin
     for (int beat = 0; beat < BeatsPerChannel; beat++) begin
@@ -273,7 +166,7 @@ module qh_wstore_ram
   for (genvar beat = 0; beat < BeatsPerChannel; beat++) begin : g_quiescent
     always_comb begin
       if (bf_quiescent[beat]) begin
-        quiescent_addr[beat] = s1.channel;
+        quiescent_addr[beat] = s1_channel;
       end else if (q_take[beat]) begin
         quiescent_addr[beat] = lock_channel;
       end else if (row_take[beat]) begin
@@ -302,7 +195,7 @@ module qh_wstore_ram
   // projected banks at {bank, slot, beat}
   always_comb begin
     if (bf_projected) begin
-      projected_addr = {s1.bank, s1.slot, s1.beat};
+      projected_addr = {s1_bank, s1_slot, s1_beat};
     end else if (p_take) begin
       projected_addr = {!active_bank[wproj.p_slot], wproj.p_slot, wproj.p_beat};
     end else begin
@@ -329,7 +222,7 @@ module qh_wstore_ram
   // shift table
   always_comb begin
     if (bf_shift) begin
-      shift_addr = s1.channel;
+      shift_addr = s1_channel;
     end else if (lock_read) begin
       shift_addr = lock_channel;
     end else if (shift_take) begin

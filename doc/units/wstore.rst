@@ -8,10 +8,26 @@ slot that the projector writes, and the per-slot bank state that decides which
 of them a beat uses. Weight loads, projector accesses and host reads share the
 RAMs with the beamformer, which always wins.
 
-The unit is split into ``qh_wstore_bank`` (bank bits, commits, reverts, bank
-shift words), ``qh_wstore_stage`` (staging buffer, group sequencing, loaded
-bits) and ``qh_wstore_host`` (host read window), with the read pipeline and the
-RAM arbitration in ``qh_wstore`` itself.
+``qh_wstore`` only connects its sub-modules and holds no logic of its own.
+
+====================== ===========================================================
+module                 contents
+====================== ===========================================================
+``qh_wstore_read``     weight read pipeline: request decode, shift-table
+                       decision, stages 1 to 3 except the row data
+``qh_wstore_row``      row select of stage 2 and the row register of stage 3,
+                       one instance for each half of the row (32 weights)
+``qh_wstore_ram``      quiescent, projected and shift RAMs with their
+                       arbitration, projector lock and quiescent reads, reset
+                       masking of the commit and ``csr`` outputs
+``qh_wstore_bank``     bank bits, commits, reverts, bank shift words
+``qh_wstore_stage``    staging buffer, group sequencing, loaded bits
+``qh_wstore_host``     host read window
+====================== ===========================================================
+
+Each interface port of the unit goes whole to one sub-module, which drives
+every output of its modport. Synthesis ties low an output that a sub-module
+leaves undriven, and that tie would then conflict with the real driver.
 
 Ports
 -----

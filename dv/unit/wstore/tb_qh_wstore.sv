@@ -816,9 +816,9 @@ module tb_qh_wstore;
       check_read();
 
       // white-box coverage of staging forwarding, counted only
-      if (u_dut.u_response.s2.valid && !u_dut.u_response.s2.projected && u_dut.u_response.s2.row_staged)
+      if (u_dut.u_read.s2.valid && !u_dut.u_read.s2.projected && u_dut.u_read.s2.row_staged)
         n_staged_rows++;
-      if (u_dut.u_response.s2.valid && u_dut.u_response.s2.read_shift && u_dut.u_response.s2.shift_staged)
+      if (u_dut.u_read.s2.valid && u_dut.u_read.s2.read_shift && u_dut.u_read.s2.shift_staged)
         n_staged_shift++;
 
       for (int s = 0; s < NumSlots; s++) begin
