@@ -8,7 +8,7 @@ PNR_UNITS ?= sched dma regs bfp mgs proj ingest \
              bf_cmac bf_tree bf_acc bf_scale bf_out \
              acm_ctrl acm_rdport acm_load \
              mvu_lane mvu_file mvu_seq mvu_tri mvu_norm \
-             wstore_bank wstore_stage wstore_host
+             wstore_bank wstore_stage wstore_host wstore_read wstore_row wstore_ram
 STORAGE_TARGET := 3400000
 
 # yosys-abc writes its scratch files under TMPDIR

@@ -349,11 +349,16 @@ qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their oper
                     ``mvu_tri`` (1,021),           through the select in ``qh_mvu`` (about
                     ``mvu_norm`` (989)             5,300 cells, not laid out) into those
                                                    registers is split between runs.
-qh_wstore   99,190  ``wstore_bank`` (1,456),       paths inside the three runs. The weight
-                    ``wstore_stage`` (10,414),     read path, port arbitration and staging
-                    ``wstore_host`` (16,500)       forwarding are in ``qh_wstore`` itself
-                                                   (about 20,000 cells and 31 macros) and
-                                                   are not laid out by this split.
+qh_wstore   99,190  ``wstore_read`` (2,832),       every register and macro lies in one run,
+                    ``wstore_row`` (12,380, one    and ``qh_wstore`` holds no logic. The
+                    of 2), ``wstore_ram``          logic on the RAM data lies in the reading
+                    (12,843 and 31 macros),        run, and the 218 ps clock-to-output of
+                    ``wstore_bank`` (16,627),      the macros is well inside the 500 ps
+                    ``wstore_stage`` (22,309),     input delay. The take, grant and
+                    ``wstore_host`` (16,442).      group-start signals between ``wstore_ram``
+                    Counts are the flow's own      and ``wstore_read``, ``wstore_stage`` or
+                    synthesis of each sub-unit.    ``wstore_host`` have logic on both sides
+                                                   and are split between runs.
 =========== ======= ============================== ==========================================
 
 Unit cell counts are those of the synthesis table. Sub-unit counts are
