@@ -46,8 +46,12 @@ rtl/qh_bf.sv
 rtl/qh_wstore_bank.sv
 rtl/qh_wstore_stage.sv
 rtl/qh_wstore_host.sv
+rtl/qh_wstore_ram.sv
+rtl/qh_wstore_row.sv
+rtl/qh_wstore_read.sv
 rtl/qh_wstore.sv
 rtl/qh_acm_load.sv
+rtl/qh_acm_entry.sv
 rtl/qh_acm_lanes.sv
 rtl/qh_acm_rdport.sv
 rtl/qh_acm_ctrl.sv

@@ -336,24 +336,34 @@ qh_bf       189,761 ``bf_cmac`` (2,341, one of     every input of these modules 
                                                    one run. The operand registers and delay
                                                    lines of ``qh_bf_array`` (about 9,000
                                                    cells) are not laid out.
-qh_acm      128,050 ``acm_ctrl`` (20,665),         paths inside the three runs.
-                    ``acm_rdport`` (7,471),        ``qh_acm_lanes`` (78,424) is one module
-                    ``acm_load`` (1,866)           with no sub-module to split at. It and
-                                                   the paths into it are not laid out until
-                                                   the lanes are split in the RTL. The
-                                                   accumulator RAM wrapper (151 macros) is
-                                                   not planned.
+qh_acm      128,050 ``acm_ctrl`` (20,665),         the entry registers its operands and its
+                    ``acm_rdport`` (7,471),        sum, so its multiply and accumulate paths
+                    ``acm_load`` (1,866),          lie whole in its run. Two paths have logic
+                    ``acm_entry`` (5,011, one of   on both sides of its boundary and are
+                    16)                            split between runs: the triangle table of
+                                                   ``qh_acm_lanes`` into the operand select,
+                                                   and the magnitude into the row OR. The
+                                                   entry count is from the flow's synthesis
+                                                   of ``qh_acm_entry`` alone. The rest of
+                                                   ``qh_acm_lanes`` (about 1,400 cells) and
+                                                   the accumulator RAM wrapper (151 macros)
+                                                   are not laid out.
 qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their operands, so the
                     2), ``mvu_file`` (27,712),     MAC pipeline lies whole in the lane run.
                     ``mvu_seq`` (2,020),           The operand path from the vector files
                     ``mvu_tri`` (1,021),           through the select in ``qh_mvu`` (about
                     ``mvu_norm`` (989)             5,300 cells, not laid out) into those
                                                    registers is split between runs.
-qh_wstore   99,190  ``wstore_bank`` (1,456),       paths inside the three runs. The weight
-                    ``wstore_stage`` (10,414),     read path, port arbitration and staging
-                    ``wstore_host`` (16,500)       forwarding are in ``qh_wstore`` itself
-                                                   (about 20,000 cells and 31 macros) and
-                                                   are not laid out by this split.
+qh_wstore   99,190  ``wstore_read`` (2,832),       every register and macro lies in one run,
+                    ``wstore_row`` (12,380, one    and ``qh_wstore`` holds no logic. The
+                    of 2), ``wstore_ram``          logic on the RAM data lies in the reading
+                    (12,843 and 31 macros),        run, and the 218 ps clock-to-output of
+                    ``wstore_bank`` (16,627),      the macros is well inside the 500 ps
+                    ``wstore_stage`` (22,309),     input delay. The take, grant and
+                    ``wstore_host`` (16,442).      group-start signals between ``wstore_ram``
+                    Counts are the flow's own      and ``wstore_read``, ``wstore_stage`` or
+                    synthesis of each sub-unit.    ``wstore_host`` have logic on both sides
+                                                   and are split between runs.
 =========== ======= ============================== ==========================================
 
 Unit cell counts are those of the synthesis table. Sub-unit counts are
