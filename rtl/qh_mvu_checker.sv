@@ -29,6 +29,7 @@ module qh_mvu_checker
   localparam int unsigned MatvecLimit = 2400;
   localparam int unsigned MatvecCountWidth = $clog2(MatvecLimit + 1);
   localparam int unsigned MinShift = 4;
+  localparam int unsigned MaxShift = 24;
 
   logic [OutstandingWidth-1:0] mgs_outstanding_q;
   logic [OutstandingWidth-1:0] proj_outstanding_q;
@@ -38,6 +39,10 @@ module qh_mvu_checker
 
   function automatic logic answers(vec_op_e op);
     return op == VecDot || op == VecXmq || op == VecRead || op == VecMatvec;
+  endfunction
+
+  function automatic logic shift_ok(logic [VecShiftWidth-1:0] shift);
+    return shift >= VecShiftWidth'(MinShift) && shift <= VecShiftWidth'(MaxShift);
   endfunction
 
   // what the engine relies on in a command
@@ -53,7 +58,7 @@ module qh_mvu_checker
       if (cmd.op == VecDot && cmd.mask[p] && cmd.x_in_z[p] && (cmd.ext || cmd.x_col[p] != cmd.y_col[p])) begin
         ok = 1'b0;
       end
-      if (cmd.op == VecAxpy && cmd.mask[p] && cmd.shift[p] < VecShiftWidth'(MinShift)) begin
+      if (cmd.op == VecAxpy && cmd.mask[p] && !shift_ok(cmd.shift[p])) begin
         ok = 1'b0;
       end
       for (int q = p + 1; q < VecCols; q++) begin
@@ -62,7 +67,7 @@ module qh_mvu_checker
         end
       end
     end
-    if ((cmd.op == VecScale || cmd.op == VecXmq) && cmd.shift[0] < VecShiftWidth'(MinShift)) begin
+    if ((cmd.op == VecScale || cmd.op == VecXmq) && !shift_ok(cmd.shift[0])) begin
       ok = 1'b0;
     end
     if ((cmd.op == VecXmq || (cmd.op == VecDot && cmd.ext))

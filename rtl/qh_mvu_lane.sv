@@ -18,25 +18,19 @@ module qh_mvu_lane
   typedef logic signed [RowWidth-1:0] row_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [VecAccWidth-1:0] acc_part_t;
-  typedef logic [RoundWrapShift-2:0] round_bit_t;
+  typedef logic [2**VecShiftWidth-2:0] round_bit_t;
 
   typedef struct packed {
     product_t sum;
     product_t carry;
   } carry_save_t;
 
-  // a product in carry-save form, and the sign its rounding constant needs
-  typedef struct packed {
-    carry_save_t value;
-    logic        low_negative;
-  } partial_t;
-
   // rr = a.re * b.re, ii = a.im * b.im, ri = a.re * b.im, ir = a.im * b.re
   typedef struct packed {
-    partial_t rr;
-    partial_t ii;
-    partial_t ri;
-    partial_t ir;
+    carry_save_t rr;
+    carry_save_t ii;
+    carry_save_t ri;
+    carry_save_t ir;
   } partial_set_t;
 
   typedef struct packed {
@@ -53,22 +47,17 @@ module qh_mvu_lane
     logic one;
   } digit_t;
 
-  // b in booth digits, and whether its nine low bits are nonzero for the rounding constant
-  typedef struct packed {
-    digit_t [BoothDigits-1:0] digit;
-    logic low_nonzero;
-  } recoded_t;
+  typedef digit_t [BoothDigits-1:0] recoded_t;
 
   function automatic recoded_t recode(part_t b);
     recoded_t result;
     logic [MantWidth:0] bits;
     bits = {b, 1'b0};
     for (int j = 0; j < BoothDigits; j++) begin
-      result.digit[j].one = bits[2*j+1] ^ bits[2*j];
-      result.digit[j].two = bits[2*j+:3] == 3'b011 || bits[2*j+:3] == 3'b100;
-      result.digit[j].neg = bits[2*j+2];
+      result[j].one = bits[2*j+1] ^ bits[2*j];
+      result[j].two = bits[2*j+:3] == 3'b011 || bits[2*j+:3] == 3'b100;
+      result[j].neg = bits[2*j+2];
     end
-    result.low_nonzero = b[LowWidth-1:0] != '0;
     return result;
   endfunction
 
@@ -79,23 +68,12 @@ module qh_mvu_lane
     return digit.neg ? ~magnitude : magnitude;
   endfunction
 
-  // Rounding constant of a shift, as it was when carried in a 28-bit low partial product (a times
-  // the nine low bits of b). That product is below 2^26 in magnitude, so only a shift of 28 wraps
-  // there: the constant is then -2^27 for a low product at or above zero and +2^27 for a negative
-  // one. Shifts above 28 get no constant. The one-hot part is decoded a stage ahead.
+  // half of the last kept bit, decoded a stage ahead
   function automatic round_bit_t round_bit(logic [VecShiftWidth-1:0] shift);
-    if (shift == '0 || shift >= VecShiftWidth'(RoundWrapShift)) begin
+    if (shift == '0) begin
       return '0;
     end
     return round_bit_t'(1) << (shift - 1'b1);
-  endfunction
-
-  function automatic product_t round_constant(round_bit_t bits, logic wrap, logic low_negative);
-    localparam product_t WrapConstant = product_t'(1) <<< (RoundWrapShift - 1);
-    if (wrap) begin
-      return low_negative ? WrapConstant : -WrapConstant;
-    end
-    return product_t'(bits);
   endfunction
 
   // three rows to two
@@ -108,14 +86,13 @@ module qh_mvu_lane
 
   // Booth rows of a * b and the +1 of the negative digits, reduced to carry-save form in five
   // levels of full adders. The carry-propagate add waits for the next stage.
-  function automatic partial_t booth_mul(part_t a, recoded_t b);
+  function automatic carry_save_t booth_mul(part_t a, recoded_t b);
     product_t [RowCount-1:0] rows;
-    carry_save_t [7:0] level;
-    partial_t result;
+    carry_save_t [6:0] level;
     rows[BoothDigits] = '0;
     for (int j = 0; j < BoothDigits; j++) begin
-      rows[j] = product_t'(booth_row(a, b.digit[j])) <<< (2 * j);
-      rows[BoothDigits][2*j] = b.digit[j].neg;
+      rows[j] = product_t'(booth_row(a, b[j])) <<< (2 * j);
+      rows[BoothDigits][2*j] = b[j].neg;
     end
     level[0] = compress(rows[0], rows[1], rows[2]);
     level[1] = compress(rows[3], rows[4], rows[5]);
@@ -124,18 +101,14 @@ module qh_mvu_lane
     level[4] = compress(level[1].carry, level[2].sum, level[2].carry);
     level[5] = compress(level[3].sum, level[3].carry, level[4].sum);
     level[6] = compress(level[5].sum, level[5].carry, level[4].carry);
-    level[7] = compress(level[6].sum, level[6].carry, rows[BoothDigits]);
-    result.value = level[7];
-    result.low_negative = a < 0 && b.low_nonzero;
-    return result;
+    return compress(level[6].sum, level[6].carry, rows[BoothDigits]);
   endfunction
 
   // whole rounded product, shifted down
-  function automatic acc_part_t scale_down(partial_t partial, round_bit_t round_bits,
-                                           logic round_wrap, logic [VecShiftWidth-1:0] shift);
+  function automatic acc_part_t scale_down(carry_save_t partial, round_bit_t round_bits,
+                                           logic [VecShiftWidth-1:0] shift);
     product_t product;
-    product = partial.value.sum + partial.value.carry +
-        round_constant(round_bits, round_wrap, partial.low_negative);
+    product = partial.sum + partial.carry + product_t'(round_bits);
     return acc_part_t'(product >>> shift);
   endfunction
 
@@ -151,7 +124,6 @@ module qh_mvu_lane
   recoded_t b_im1_q;
   partial_set_t partial2_q;
   round_bit_t round_bit2_q;
-  logic round_wrap2_q;
   scaled_set_t scaled3_q;
   vec_acc_t complex4_q;
   vec_acc_t addend4_q;
@@ -189,15 +161,14 @@ module qh_mvu_lane
     partial2_q.ri <= booth_mul(a1_q.re, b_im1_q);
     partial2_q.ir <= booth_mul(a1_q.im, b_re1_q);
     round_bit2_q  <= round_bit(ctl1_q.shift);
-    round_wrap2_q <= ctl1_q.shift == VecShiftWidth'(RoundWrapShift);
   end
 
   // whole products, shifted
   always_ff @(posedge clk) begin
-    scaled3_q.rr <= scale_down(partial2_q.rr, round_bit2_q, round_wrap2_q, ctl2_q.shift);
-    scaled3_q.ii <= scale_down(partial2_q.ii, round_bit2_q, round_wrap2_q, ctl2_q.shift);
-    scaled3_q.ri <= scale_down(partial2_q.ri, round_bit2_q, round_wrap2_q, ctl2_q.shift);
-    scaled3_q.ir <= scale_down(partial2_q.ir, round_bit2_q, round_wrap2_q, ctl2_q.shift);
+    scaled3_q.rr <= scale_down(partial2_q.rr, round_bit2_q, ctl2_q.shift);
+    scaled3_q.ii <= scale_down(partial2_q.ii, round_bit2_q, ctl2_q.shift);
+    scaled3_q.ri <= scale_down(partial2_q.ri, round_bit2_q, ctl2_q.shift);
+    scaled3_q.ir <= scale_down(partial2_q.ir, round_bit2_q, ctl2_q.shift);
   end
 
   // complex product, conj selects conj(a) * b

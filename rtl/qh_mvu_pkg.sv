@@ -13,10 +13,6 @@ package qh_mvu_pkg;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned BoothDigits = MantWidth / 2;
 
-  // the rounding constant wraps as in a 28-bit product of a and the 9 low bits of b
-  localparam int unsigned LowWidth = 9;
-  localparam int unsigned RoundWrapShift = MantWidth + LowWidth + 1;
-
   // product shifts fixed by the engine
   localparam int unsigned MatvecShift = 6;
   localparam int unsigned DotShift = 8;

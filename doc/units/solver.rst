@@ -142,13 +142,23 @@ read       value[0..3] = V[x_col[0]] elements 4 chunk to 4 chunk + 3.
 ========== ==================================================================
 
 Every product of two 18-bit parts is rounded half up before it is summed, so
-a product shifted right by s has 2^(s-1) added first. Matvec shifts its
-products by 6 and dot by 8. The shift of axpy, scale and xmq is at least 4,
-so every sum fits 32 bits. The rounding constant keeps the 28-bit width of
-the partial product of a with the nine low bits of b, where it was first
-carried. A shift of 28 therefore adds -2^27 when that partial product is at
-or above zero and +2^27 when it is negative, and a shift above 28 adds no
-constant.
+a product shifted right by s has 2^(s-1) added first. The lanes round this way
+at every shift from 1 to 31. Matvec shifts its products by 6 and dot by 8.
+The shift of axpy, scale and xmq must lie between 4 and 24. The lower bound
+keeps every sum within 32 bits, and the upper bound is the largest shift that
+the sequencers can issue.
+
+======= ======== ============================================================
+op      shift    origin
+======= ======== ============================================================
+axpy    10 to 24 24 - c, where c (0 to 14) cuts r_kj, a 32-bit dot result,
+                 to an 18-bit mantissa
+scale   4 to 20  4 - e, where e is the exponent of 1/sqrt(N) and N, the norm
+                 squared of the column, lies between 1 and 2^31 - 1. A column
+                 with N = 0 is dropped before the scale.
+xmq     10 to 16 16 - h_b, where h_b (0 to 6) cuts the 24-bit coefficients of
+                 the beam to 18-bit mantissas
+======= ======== ============================================================
 
 Pipeline
 ~~~~~~~~
