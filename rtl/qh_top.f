@@ -64,6 +64,7 @@ rtl/qh_mvu_norm.sv
 rtl/qh_mvu_file.sv
 rtl/qh_mvu_tri.sv
 rtl/qh_mvu_seq.sv
+rtl/qh_mvu_datapath.sv
 rtl/qh_mvu.sv
 rtl/qh_mgs_fpu.sv
 rtl/qh_mgs_coef.sv

@@ -7,7 +7,7 @@ UNIT ?= bf
 PNR_UNITS ?= sched dma regs bfp mgs proj ingest \
              bf_cmac bf_tree bf_acc bf_scale bf_out \
              acm_ctrl acm_rdport acm_load \
-             mvu_lane mvu_file mvu_seq mvu_tri mvu_norm \
+             mvu_lane mvu_file mvu_seq mvu_tri mvu_norm mvu_datapath \
              wstore_bank wstore_stage wstore_host
 STORAGE_TARGET := 3400000
 

@@ -161,7 +161,7 @@ sched    6,302   749        +442          +23
 regs     11,457  1,560      +813          +12
 dma      8,503   1,278      +349          +7
 ingest   44,501  7,096      +372          -0.2
-mvu      83,850  11,981     +191          +24
+mvu      83,227  11,917     +278          +24
 mgs      24,509  8,616      +213          -7
 proj     42,716  5,264      +277          +23
 ======== ======= ========== ============= ============
@@ -232,9 +232,20 @@ four accumulators sat in front of the adder (+61 ps). The accumulator is now
 selected a cycle ahead with the sum being written forwarded, the result stage
 decodes its operation a cycle ahead, and pending writes and the columns a
 command touches are registered, which takes the hazard decode out of the
-grant path. The worst path is now the product shift in the lane
-(``u_lane.round_wrap2_q`` to ``u_lane.scaled3_q``, +191 ps), where the
-rounding constant and the shift amount fan out to all eight products.
+grant path. After these changes the worst path was the product shift in the
+lane (``u_lane.round_wrap2_q`` to ``u_lane.scaled3_q``, +191 ps, 83,850
+cells), where the rounding constant and the shift amount fan out to all eight
+products.
+
+Two later changes give the figures in the unit table. The lanes no longer
+wrap the rounding constant at a shift of 28, so every shift rounds half up,
+and the logic of the ``qh_mvu`` own row (operand select, micro-op tags,
+result stage, write back and answers) moved unchanged into
+``qh_mvu_datapath``, which leaves ``qh_mvu`` as wiring. The product shift is
+no longer among the ten worst endpoints. The worst path now runs from the
+sequencer's ``u_seq.item_q`` through the read select of the vector files and
+the operand select into the Booth recoding of a lane
+(``g_lane[1].u_lane.b_im1_q``, +278 ps).
 
 Hold failures
 -------------
@@ -343,12 +354,18 @@ qh_acm      128,050 ``acm_ctrl`` (20,665),         paths inside the three runs.
                                                    the lanes are split in the RTL. The
                                                    accumulator RAM wrapper (151 macros) is
                                                    not planned.
-qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their operands, so the
-                    2), ``mvu_file`` (27,712),     MAC pipeline lies whole in the lane run.
-                    ``mvu_seq`` (2,020),           The operand path from the vector files
-                    ``mvu_tri`` (1,021),           through the select in ``qh_mvu`` (about
-                    ``mvu_norm`` (989)             5,300 cells, not laid out) into those
-                                                   registers is split between runs.
+qh_mvu      83,227  ``mvu_lane`` (11,063, one of   ``qh_mvu`` itself is only wiring. The
+                    2), ``mvu_file`` (33,260),     lanes register their operands, so the MAC
+                    ``mvu_datapath`` (5,213),      pipeline lies whole in the lane run. The
+                    ``mvu_seq`` (2,112),           operand path from the sequencer through
+                    ``mvu_tri`` (1,891 with its    the read select of the vector files and
+                    two queues), ``mvu_norm``      the operand select in ``mvu_datapath``
+                    (984)                          into those registers is split between
+                                                   four runs. So are ``inflight`` and
+                                                   ``load_blocked``, which the datapath
+                                                   forms from the state of the other
+                                                   sub-units and the sequencer uses to
+                                                   start a command.
 qh_wstore   99,190  ``wstore_bank`` (1,456),       paths inside the three runs. The weight
                     ``wstore_stage`` (10,414),     read path, port arbitration and staging
                     ``wstore_host`` (16,500)       forwarding are in ``qh_wstore`` itself
