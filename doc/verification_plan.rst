@@ -1014,6 +1014,12 @@ is accepted and ready is not held low.
      - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model.
    * - stress_remap_during_solve
      - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, solves against solved closes, commits applied plus discarded against solves, and every spectrum of the four channels bit-exact on its quiescent set or a projected bank of a slot it was on.
+   * - export_base_rewrite
+     - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records.
+   * - stats_base_rewrite
+     - A statistics record at every boundary for 160 spectra with the same stalls, and ``STATS_BASE`` rewritten to random 4 KB aligned bases at the same points. Placement as in export_base_rewrite, in bursts of 16 beats, and every record against the statistics model.
+   * - export_base_alignment
+     - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else.
 
 Mutation testing
 ----------------

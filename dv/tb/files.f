@@ -17,3 +17,4 @@ dv/tb/stats_bench.cpp
 dv/tb/tests_stats.cpp
 dv/tb/tests_stress.cpp
 dv/model/qh_model_stats.cpp
+dv/tb/tests_base.cpp
