@@ -121,10 +121,15 @@ module qh_dma_checker
   single_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !read_open);
 
-  // statistics records share the write side one record at a time
+  // statistics records share the write side one record at a time, each in the page it started in
+  logic [AxiAddrWidth-1:12] record_page;
+  always_ff @(posedge clk) begin
+    if (stats_start) record_page <= stats_page;
+  end
+
   stats_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && stats_busy |-> m_axi_awaddr[AxiAddrWidth-1:12] == stats_page);
+    m_axi_awvalid && stats_busy |-> m_axi_awaddr[AxiAddrWidth-1:12] == record_page);
   stats_due_answered :
   assert property (@(posedge clk) disable iff (!rst_n) stats_due |-> stats_start || stats_skipped);
   stats_start_idle :
