@@ -407,7 +407,7 @@ of ``EXPORT_BASE`` or ``STATS_BASE`` applies from the next record, and a
 record already on the bus is finished at the base it started with. ``RING_STATUS.ERROR`` is set when the ring stops
 on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
-behaviour is given in the specification, section Host memory.
+behaviour is given in section Host memory below.
 
 Memory windows
 ~~~~~~~~~~~~~~
