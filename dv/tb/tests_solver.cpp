@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <map>
 #include <memory>
 #include <optional>
 #include <string>
@@ -473,9 +474,28 @@ void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
   const uint64_t first_abort = run.window_end + 2;
   const uint64_t last_abort = run.probe_first - 4;
   for (uint64_t spectrum = first_abort; spectrum <= last_abort; ++spectrum) run.bench.aborts[spectrum] = {kind, 250};
+
+  // cycle of the beat that aborted each spectrum
+  std::map<uint64_t, uint64_t> abort_cycle;
+  auto accept = h.source.on_accept;
+  h.source.on_accept = [&h, &run, &abort_cycle, accept](const InBeat& beat, const IngestEvent& event) {
+    if (event.aborted) abort_cycle.emplace(run.bench.boundaries() - 1, h.cycle());
+    accept(beat, event);
+  };
   run.load_weights();
   run.configure();
+
+  // The projector writes the idle bank's shift word just before it requests the commit, so the
+  // first read that sees the word change bounds the request from above. Bank 1 is the idle one
+  // after reset.
+  const uint32_t shift_word = QH_BANK_SHIFT_BASE + 4 * (32 + kSlot);
+  const uint32_t stale_shift = h.axil.read(shift_word);
   run.start();
+  if (!run.bench.wait_boundaries(run.window_end, 1400000)) fail("stream stalled before the close");
+  if (!h.wait([&] { return h.axil.read(QH_CNT_SOLVES_DONE) >= 1; }, 60000)) fail("solve did not finish");
+  if (!h.wait([&] { return h.axil.read(shift_word) != stale_shift; }, 20000))
+    fail("bank 1 shift word did not change after the solve, so the commit request cannot be placed");
+  const uint64_t shift_seen = h.cycle();
   run.finish();
   run.check_records();
 
@@ -483,6 +503,13 @@ void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
   if (first <= first_abort || first > last_abort + 1)
     fail("first spectrum on new weights " + std::to_string(first) + " lies outside the aborted run " +
          std::to_string(first_abort) + ".." + std::to_string(last_abort));
+  auto aborted = abort_cycle.find(first - 1);
+  if (aborted == abort_cycle.end()) fail("spectrum " + std::to_string(first - 1) + " was not aborted");
+  h.log("bank shift word seen written at cycle " + std::to_string(shift_seen) + ", spectrum " +
+        std::to_string(first - 1) + " aborted at cycle " + std::to_string(aborted->second));
+  if (shift_seen >= aborted->second)
+    fail("the shift word was not seen written before spectrum " + std::to_string(first - 1) +
+         " was aborted, so the abort did not meet a pending commit");
   run.read_projected();
   run.check_held_outputs();
   if (h.checker.aborted() < last_abort - first_abort + 1)
