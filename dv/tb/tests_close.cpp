@@ -15,7 +15,7 @@ constexpr unsigned kSpareColumns = 16;
 constexpr unsigned kColumns = 32 + kSpareColumns;
 constexpr unsigned kClipLimit = 16;
 
-// a matvec alone takes 2,134 cycles at d = 4, and a whole iteration 2,938, so 47 iterations keep the
+// a matvec alone takes 2,133 cycles at d = 4, and a whole iteration 2,924, so 47 iterations keep the
 // solver busy for more than 64 and less than 96 nominal-rate spectra after a solved close
 constexpr unsigned kLongSolveIterations = 47;
 constexpr uint64_t kBusySpectra = 80;
