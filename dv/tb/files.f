@@ -15,4 +15,5 @@ dv/model/qh_model_cov.cpp
 dv/tb/tests_regs.cpp
 dv/tb/stats_bench.cpp
 dv/tb/tests_stats.cpp
+dv/tb/tests_edge.cpp
 dv/model/qh_model_stats.cpp
