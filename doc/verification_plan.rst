@@ -417,10 +417,16 @@ that misses a target is marked ``known-failure`` in its list.
      - four interferers at one beat a cycle, so the rank-4 projector outlasts a spectrum, and the move of solver_remap_at_commit taking effect one boundary before the commit boundary: commit discarded, both channels on quiescent weights throughout
      - short
    * - solver_abort_sos_pending, solver_abort_channel_pending
-     - every spectrum from the second after the close to the fourth before the probe cut at channel 250 by an early sos, or by a channel error, so that the commit is pending at an abort: outputs bit-exact with one bank per spectrum, the first spectrum on new weights inside the aborted run, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied
+     - every spectrum from the second after the close to the fourth before the probe cut at channel 250 by an early sos, or by a channel error, so that the commit is pending at an abort, shown by a read of the idle bank's shift word that sees it written before the spectrum ahead of the first on new weights is aborted: outputs bit-exact with one bank per spectrum, the first spectrum on new weights inside the aborted run, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied
      - short
    * - close_outcome_pairs
      - one close of every slot at the nominal rate with SOLVER_MAX_ITER 47, slots unmapped, moved in mid window, moved at the boundary after the window, or clipping on every snapshot under a clip limit of 16: close outcomes in the planned order, outcome counters and LAST_OUTCOME of every slot as modelled, 32 exact records
+     - short
+   * - solver_collapse_first_column
+     - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records
+     - short
+   * - cov_export_timeout_due
+     - 30 slots at the nominal rate. A probe pair finds from reads of CNT_EXPORT_SKIPPED whether a timeout is counted at its expiry or after its masked burst, and when the next close is counted. Thirteen pairs then step AW_TIMEOUT, or the release of awready, one cycle at a time across that estimate: the first slot of each pair sends one 16-beat burst with strobes off, the second nothing or, where the masked burst ended first, an exact record, and both cases must occur. The skip and done counters match the records, and the sequence numbers count the masked records too
      - short
 
 Long runs in CI
@@ -839,13 +845,16 @@ before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
 The third column names the tests that reached each point in the run recorded
-in that section, or says why none does. Six tests came after that run
+in that section, or says why none does. Eight tests came after that run
 (solver_remap_projection, solver_abort_sos_pending,
-solver_abort_channel_pending, close_outcome_pairs, drop_fill_gap and
-cov_export_busy). They were run alone on the coverage build, all passing, and
-every point named for them below was hit in that run. The full
-``make coverage`` has not been repeated with them. A point without a test is
-listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
+solver_abort_channel_pending, close_outcome_pairs, drop_fill_gap,
+cov_export_busy, solver_collapse_first_column and cov_export_timeout_due).
+They were run alone on the coverage build, all passing, and every point named
+for them below was hit in that run. The two abort tests were also run with
+seeds 2 to 8 and close_outcome_pairs with seeds 2 to 4, each hitting the same
+points. The full ``make coverage`` has not been repeated with them. A point
+without a test would be listed in ``dv/coverage/cover_waivers.txt`` as
+``no test yet``, and none is.
 
 .. list-table::
    :header-rows: 1
@@ -937,9 +946,9 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
    * - ``c_export_skip_both``
      - ``qh_top_checker``
      - both skips in one cycle, where the busy skip is reported a cycle
-       later. No test yet. A test must place a first-address time-out in
-       the cycle in which another export comes due, for example by setting
-       ``AW_TIMEOUT`` from the record timing of a first run.
+       later. A timed-out record is counted as skipped once its masked burst
+       has been answered, so the release of ``awready`` places it:
+       cov_export_timeout_due
    * - ``c_stats_skip_busy``
      - ``qh_top_checker``
      - a statistics record due while the write side carries a record, or due
@@ -972,10 +981,9 @@ listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``.
      - a column dropped by the collapse test in the Gram-Schmidt pass.
        Columns 1 to 3 are reached by the solver unit testbench and the
        one-interferer solver tests. Column 0 has no projection to lose, so it
-       collapses only when R v_0 = 0 for a nonzero R. No test yet. Because
-       the warm-start store is read-only to the host, a test needs a window
+       collapses only when R v_0 = 0 for a nonzero R, which needs a window
        whose covariance is zero along the first column kept by the slot's
-       previous solve.
+       previous solve: solver_collapse_first_column
    * - ``c_rank0`` to ``c_rank4``
      - ``qh_mgs_checker``
      - the rank handed to the projector. All five are reached by the solver
