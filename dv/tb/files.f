@@ -16,5 +16,6 @@ dv/tb/tests_regs.cpp
 dv/tb/stats_bench.cpp
 dv/tb/tests_stats.cpp
 dv/tb/tests_stress.cpp
+dv/tb/tests_edge.cpp
 dv/model/qh_model_stats.cpp
 dv/tb/tests_base.cpp
