@@ -53,6 +53,7 @@ module qh_dma_export
   localparam int unsigned RecordBeats = TriEntries + 2;
   localparam int unsigned RecordBeatWidth = $clog2(RecordBeats);
   localparam int unsigned BurstBeats = AxiMaxBurst;
+  localparam int unsigned BurstBytes = BurstBeats * AxiDataWidth / 8;
   localparam int unsigned BurstCount = (RecordBeats + BurstBeats - 1) / BurstBeats;
   localparam int unsigned BurstWidth = $clog2(BurstCount);
   localparam int unsigned LastBurstBeats = RecordBeats - (BurstCount - 1) * BurstBeats;
@@ -80,7 +81,6 @@ module qh_dma_export
   // the export has no use for the magnitude OR
   // verilator lint_off UNUSEDSIGNAL
   close_info_t info;
-  logic [AxiAddrWidth-1:0] record_base;
   // verilator lint_on UNUSEDSIGNAL
   logic [15:0] sequence_number;
   logic [15:0] stats_sequence;
@@ -216,7 +216,6 @@ module qh_dma_export
       state <= StIdle;
       stats_record <= 1'b0;
       info <= '0;
-      record_base <= '0;
       sequence_number <= '0;
       stats_sequence <= '0;
       burst <= '0;
@@ -247,14 +246,14 @@ module qh_dma_export
             truncated <= 1'b0;
             state <= StAddr;
           end
-          // A base written while a record is on the bus applies from the next record, so a
-          // record is never split between two places.
+          // The base is read once per record and each burst steps on from it, so a base written
+          // while a record is on the bus applies from the next record.
           if (close_due) begin
             info <= close.info;
-            record_base <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
+            awaddr <= {export_base[AxiAddrWidth-1:RecordStrideWidth], {RecordStrideWidth{1'b0}}} +
                 AxiAddrWidth'({close.info.slot, {RecordStrideWidth{1'b0}}});
-          end else begin
-            record_base <= {stats_base[AxiAddrWidth-1:StatsPageWidth], {StatsPageWidth{1'b0}}};
+          end else if (stats_due) begin
+            awaddr <= {stats_base[AxiAddrWidth-1:StatsPageWidth], {StatsPageWidth{1'b0}}};
           end
         end
 
@@ -262,7 +261,6 @@ module qh_dma_export
           // the final burst carries the status beat, so it waits for every earlier response
           if (!awvalid && (!is_last_burst || all_responses)) begin
             awvalid <= 1'b1;
-            awaddr  <= record_base + AxiAddrWidth'({burst, 7'b0});
             if (stats_record) begin
               awlen <= is_last_burst ? 8'(StatsLastBurstBeats - 1) : 8'(BurstBeats - 1);
             end else begin
@@ -270,6 +268,7 @@ module qh_dma_export
             end
           end else if (aw_take) begin
             awvalid <= 1'b0;
+            awaddr  <= awaddr + AxiAddrWidth'(BurstBytes);
             state   <= StData;
           end else if (awvalid && burst == '0 && aw_timeout != '0) begin
             // the address stays up until taken, because AXI forbids withdrawing it
