@@ -14,7 +14,7 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci ci-formal-long lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-test gate-reset clean
+.PHONY: all ci ci-formal-long lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
 
 all: lint elab test
 
@@ -80,8 +80,8 @@ storage:
 pnr:
 	$(MAKE) -C syn pnr
 
-# gate level: the make synth netlist of qh_top with the ASAP7 cell models and
-# our own macro models, outside CI
+# gate level: the make synth netlist of qh_top with the ASAP7 cells and our
+# own macro models, outside CI
 GATE := $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/syn/results/asap7/qh_top/base/1_2_yosys.v
 GATE_TEST ?= beam_unloaded_zero
@@ -91,27 +91,53 @@ STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 STDCELL_COMB = $(addprefix $(STDCELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
 STDCELL_SEQ = $(STDCELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
-ASAP7_UDPS := altos_latch altos_latch_r altos_latch_s altos_latch_sr altos_dff altos_dff_err \
-  altos_dff_r altos_dff_r_err altos_dff_s altos_dff_s_err altos_dff_sr altos_dff_sr_err
+STDCELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
+  INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz \
+  SEQ_RVT_TT_nldm_220123.lib)
 
 gate: gate-reset gate-test
 
 gate-inputs:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
-	@for file in $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_SEQ) $(STDCELL_DIR)/dff.v $(STDCELL_DIR)/empty.v \
+	@for file in $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_SEQ) $(STDCELL_LIBS) $(STDCELL_DIR)/empty.v \
 	  $$(cat $(ASAP7_F)); do \
 	  test -s $$file || { echo "gate: $$file is missing"; exit 1; }; \
 	done
 
-# Verilator cannot read the UDP tables of the cell models, so their guard
-# macros are predefined and the flops come from the platform's dff.v and our
-# own DFFHQx4 model instead of the SEQ file.
-gate-test: gate-inputs
+# Verilator does not finish on the netlist as 700,000 cell instances, so
+# gate-test flattens each unit, replaces every combinational cell by its
+# liberty function and verilates each unit alone into its own library, which
+# bounds the memory of one step. The flops keep dv/gate/asap7_dffhqx4.v,
+# because Verilator cannot read the UDP table of the platform model.
+GATE_UNITS := qh_acm qh_bf qh_bfp qh_dma qh_ingest qh_mgs qh_mvu qh_proj qh_regs qh_sched qh_wstore
+GATE_JOBS ?= 2
+# at -O1 the flattened units compile about twenty times slower
+GATE_CFLAGS ?= -O0 -std=c++17
+GATE_VFLAGS = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -CFLAGS "$(GATE_CFLAGS)"
+
+gate-flat: gate-inputs
 	mkdir -p $(GATE)/test
-	timeout $(GATE_TIMEOUT) $(VERILATOR) --cc --exe --build -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-	  -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" --timescale 1ns/1ps $(addprefix -D_udp_def_,$(addsuffix _,$(ASAP7_UDPS))) \
-	  --top-module qh_top $(GATE_NETLIST) $(STDCELL_COMB) $(STDCELL_DIR)/dff.v dv/gate/asap7_dffhqx4.v \
-	  $(STDCELL_DIR)/empty.v -f $(ASAP7_F) -f dv/tb/files.f -Mdir $(GATE)/test/obj -o Vqh_top >$(GATE)/test/build.log 2>&1 \
+	GATE_JOBS=$(GATE_JOBS) YOSYS=$(YOSYS) scripts/gate_flat $(GATE_NETLIST) $(GATE)/test/flat
+
+# --output-groups 0 keeps every C++ file on its own, because one group of a
+# large unit takes several GB in the compiler
+$(GATE)/test/stamp/%.verilated: $(GATE)/test/flat/%.v
+	mkdir -p $(@D)
+	timeout $(GATE_TIMEOUT) $(VERILATOR) --cc $(GATE_VFLAGS) --output-groups 0 --lib-create $* --top-module $* \
+	  $< dv/gate/asap7_dffhqx4.v -f $(ASAP7_F) -Mdir $(GATE)/test/$* >$(GATE)/test/$*.log 2>&1 \
+	  || { tail -40 $(GATE)/test/$*.log; echo "gate-test: $* failed or ran past $(GATE_TIMEOUT) s"; exit 1; }
+	touch $@
+
+gate-test: gate-flat
+	rm -rf $(GATE)/test/stamp
+	$(MAKE) -j $(GATE_JOBS) --no-print-directory $(GATE_UNITS:%=$(GATE)/test/stamp/%.verilated)
+	for unit in $(GATE_UNITS); do \
+	  $(MAKE) -C $(GATE)/test/$$unit -f V$$unit.mk -j $(JOBS) >>$(GATE)/test/$$unit.log 2>&1 \
+	    || { tail -40 $(GATE)/test/$$unit.log; echo "gate-test: $$unit did not compile"; exit 1; }; \
+	done
+	timeout $(GATE_TIMEOUT) $(VERILATOR) --cc --exe --build -j $(JOBS) $(GATE_VFLAGS) --top-module qh_top \
+	  $(GATE)/test/flat/qh_top.v $(foreach unit,$(GATE_UNITS),$(GATE)/test/$(unit)/$(unit).sv $(abspath $(GATE)/test/$(unit)/lib$(unit).a)) \
+	  -f dv/tb/files.f -Mdir $(GATE)/test/obj -o Vqh_top >$(GATE)/test/build.log 2>&1 \
 	  || { tail -40 $(GATE)/test/build.log; echo "gate-test: Verilator build failed or ran past $(GATE_TIMEOUT) s"; exit 1; }
 	timeout $(GATE_TIMEOUT) $(GATE)/test/obj/Vqh_top --test $(GATE_TEST) --seed $(GATE_SEED) +verilator+rand+reset+2 | tee $(GATE)/test/run.log
 	grep -q "^TEST PASSED $(GATE_TEST)" $(GATE)/test/run.log
