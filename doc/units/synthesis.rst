@@ -401,28 +401,54 @@ Gate-level checks
 
 ``make gate`` checks the ``qh_top`` netlist that ``make synth`` wrote
 (``build/syn/results/asap7/qh_top/base/1_2_yosys.v``, or ``GATE_NETLIST``).
-It runs outside CI and fails if the netlist, a cell model or a simulator is
-missing.
+It runs outside CI and fails if the netlist, a cell model, a Liberty file or
+a tool is missing.
 
 ================ ========= ===================================================
 target           simulator check
 ================ ========= ===================================================
 ``gate-reset``   Icarus    every control output known after reset, starting
                            from X (``dv/gate/tb_qh_gate_reset.sv``)
-``gate-test``    Verilator top-level test ``beam_unloaded_zero``, seed 1, in the
-                           C++ harness against the model
+``gate-test``    Verilator top-level test ``GATE_TEST`` (``beam_unloaded_zero``
+                           by default), seed ``GATE_SEED`` (1), in the C++
+                           harness against the model
+``gate-flat``    Yosys     the netlist rewritten for ``gate-test``, as below
 ================ ========= ===================================================
 
-Both simulations use the platform's RVT behavioural models at TT from
-``$FLOW_HOME/platforms/asap7/verilog/stdcell`` with ``empty.v``, and the
-macro models in ``rtl/asap7``. Icarus reads the sequential models with their
-UDP tables, so every flop holds X until it is reset. Verilator cannot read UDP
-tables, so their guard macros are predefined and the flops come from the
-platform's ``dff.v`` and from ``dv/gate/asap7_dffhqx4.v``, because
-``DFFHQx4`` is the only flop the netlist uses. The Verilator build starts from
-a random state, as the RTL tests do.
+The two simulations model the standard cells in different ways. Both use the
+macro models in ``rtl/asap7``, and neither simulates any delay.
 
-``beam_unloaded_zero`` uses the top's ports only: it loads five channels
+``gate-reset`` reads the netlist as written, with the platform's RVT
+behavioural models at TT from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``
+and ``empty.v``. Icarus reads the sequential models with their UDP tables, so
+every flop holds X until it is reset.
+
+``gate-test`` does not use the platform's Verilog models. Verilator did not
+finish converting the netlist as 700,000 cell instances, so ``gate-flat``
+rewrites it with yosys first (``scripts/gate_flat`` and
+``syn/gate_flat.tcl``) into ``build/gate/test/flat``, on every run:
+
+- The netlist is split into its twelve modules. Each unit is renamed after
+  its RTL module (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped
+  name of two parts loses its dot (the port ``snap.tags`` becomes
+  ``snap__tags``), because the library wrapper that Verilator writes cannot
+  carry an escaped name.
+- The platform's RVT TT Liberty files of the AO, INVBUF, OA and SIMPLE
+  groups are read without ``-lib``, so each combinational cell is replaced by
+  the AND, OR and NOT gates of its Liberty ``function`` when the module is
+  flattened. Nothing is optimized beyond removing unused cells and wires.
+- The flops and the macros stay cells. ``DFFHQx4``, the only flop in the
+  netlist, is simulated with ``dv/gate/asap7_dffhqx4.v``, a positive-edge D
+  flop, because Verilator cannot read the UDP table of the platform model.
+
+Each unit is then verilated on its own into a library (``--lib-create``),
+two at a time (``GATE_JOBS``), the libraries are compiled at ``-O0``, and
+the flattened ``qh_top`` is built over them with the harness. One Verilator
+run over the whole flattened netlist passed 7.7 GB and was stopped, which is
+why the units are split. The build starts from a random state, as the RTL
+tests do.
+
+``beam_unloaded_zero`` uses the top's ports only. It loads five channels
 through the descriptor ring on ``m_axi``, sends six spectra at full rate,
 checks every output beat against the model and reads the output counters
 over AXI4-Lite.
@@ -441,24 +467,28 @@ After 400 quiet cycles it reads ``ID`` (which must read 0x51485246), writes
 ``IRQ_ENABLE``, reads ``STATUS`` and runs 400 more cycles.
 
 ``gate-reset`` runs first, so a Verilator build that fails does not hide it.
-Each Verilator step is cut after ``GATE_TIMEOUT`` seconds (3,600) and then
-fails.
+Each Verilator step and the test are cut after ``GATE_TIMEOUT`` seconds
+(3,600) and then fail.
 
-============== ========== =================================================
-target         result     run time and peak memory
-============== ========== =================================================
-``gate-reset`` passed     5 minutes, 7.4 GB in the Icarus compile
-``gate-test``  not built  Verilator stopped after 65 minutes, 6.6 GB
-============== ========== =================================================
+The results below were taken with two jobs on a shared 8-core machine. The
+present netlist is the ``make synth`` run of the RTL with the statistics
+export and the reworked vector engine. The earlier one is the run taken
+before the statistics export, with the same top-level ports.
 
-Verilator does not finish converting the full netlist. Its memory levels off
-at 6.6 GB within two minutes, and it then spends the rest of the time in one
-loop that walks a linked list of some tens of thousands of nodes, over and
-over. A second build with ``-fno-dfg -fno-gate`` sat at the same instruction
-and was stopped after 19 minutes. Four copies of the ``qh_ingest`` netlist
-(178,000 cells) in one top convert in two minutes with 2 GB, so the size alone
-does not explain it. Flattening the netlist with yosys before Verilator reads
-it has not been tried.
+============== =========== ======== ===========================================
+target         netlist     result   run time and peak memory
+============== =========== ======== ===========================================
+``gate-test``  present     passed   24 minutes, 3.9 GB
+``gate-reset`` present     passed   7 minutes, 7.4 GB in the Icarus compile
+``gate-test``  earlier     passed   23 minutes, 3.2 GB
+``gate-reset`` earlier     passed   5 minutes, 7.4 GB in the Icarus compile
+============== =========== ======== ===========================================
+
+The present netlist holds 706,155 cells, of which 85,075 are flops, and 215
+macros. ``gate-flat`` turns it into 1,648,750 gates in 3 minutes. Verilating
+the units then takes 7.5 minutes (``qh_bf`` is the largest at 4.7 minutes and
+3.0 GB allocated), compiling them 11 minutes, the top build one minute and
+the test itself 1.3 minutes.
 
 Not run
 -------
@@ -475,5 +505,6 @@ passed:
 - ``make pnr`` of every design but ``qh_sched`` and ``qh_regs``. The other
   small units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large
   units have no layout figures.
-- ``make gate-test``. The Verilator build of the full netlist did not finish,
-  so no top-level test has run on a synthesized netlist.
+- ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
+  but 1. No gate-level run has simulated delays, and the Verilator run has
+  not used the platform's Verilog models of the combinational cells.
