@@ -313,7 +313,7 @@ that happens.
 =========== ======= ============================== ==========================================
 unit        cells   laid out as                    timing of the full unit's paths
 =========== ======= ============================== ==========================================
-qh_sched    6,394   whole                          all paths
+qh_sched    6,302   whole                          all paths
 qh_dma      8,503   whole                          all paths
 qh_regs     11,457  whole                          all paths
 qh_bfp      23,491  whole                          all paths
@@ -322,45 +322,47 @@ qh_proj     42,716  whole                          all paths. Most of its logic 
                                                    ``qh_proj`` itself, above its one
                                                    sub-module ``qh_proj_quant``, so a split
                                                    would leave most of it out.
-qh_ingest   44,395  whole                          all paths. The framing check drives
+qh_ingest   44,501  whole                          all paths. The framing check drives
                                                    ``boundary``, ``present`` and ``discard``
                                                    combinationally into the table, clip
                                                    counters and capture, so a split would
                                                    cut those paths in two.
-qh_bf       189,761 ``bf_cmac`` (2,341, one of     every input of these modules comes
-                    64), ``bf_tree`` (1,959, one   straight from a flop of its driver (the
-                    of 8), ``bf_acc`` (3,767),     array registers the operands, and lane
-                    ``bf_scale`` (897),            products, tree sums, channel pairs and
-                    ``bf_out`` (1,683 and 12       scaled beats leave flops), so each
+qh_bf       181,292 ``bf_cmac`` (2,428, one of     every input of these modules comes
+                    64), ``bf_tree`` (1,947, one   straight from a flop of its driver (the
+                    of 8), ``bf_acc`` (8,260),     array registers the operands, and lane
+                    ``bf_scale`` (1,355),          products, tree sums, channel pairs and
+                    ``bf_out`` (9,209 with 12      scaled beats leave flops), so each
                     macros)                        register-to-register path lies whole in
                                                    one run. The operand registers and delay
                                                    lines of ``qh_bf_array`` (about 9,000
                                                    cells) are not laid out.
-qh_acm      128,050 ``acm_ctrl`` (20,665),         paths inside the three runs.
-                    ``acm_rdport`` (7,471),        ``qh_acm_lanes`` (78,424) is one module
-                    ``acm_load`` (1,866)           with no sub-module to split at. It and
+qh_acm      128,050 ``acm_ctrl`` (17,792),         paths inside the three runs.
+                    ``acm_rdport`` (12,593),       ``qh_acm_lanes`` (78,424) is one module
+                    ``acm_load`` (3,603)           with no sub-module to split at. It and
                                                    the paths into it are not laid out until
                                                    the lanes are split in the RTL. The
                                                    accumulator RAM wrapper (151 macros) is
                                                    not planned.
-qh_mvu      130,443 ``mvu_lane`` (11,626, one of   the lanes register their operands, so the
-                    2), ``mvu_file`` (27,712),     MAC pipeline lies whole in the lane run.
-                    ``mvu_seq`` (2,020),           The operand path from the vector files
-                    ``mvu_tri`` (1,021),           through the select in ``qh_mvu`` (about
-                    ``mvu_norm`` (989)             5,300 cells, not laid out) into those
-                                                   registers is split between runs.
-qh_wstore   99,190  ``wstore_bank`` (1,456),       paths inside the three runs. The weight
-                    ``wstore_stage`` (10,414),     read path, port arbitration and staging
-                    ``wstore_host`` (16,500)       forwarding are in ``qh_wstore`` itself
-                                                   (about 20,000 cells and 31 macros) and
-                                                   are not laid out by this split.
+qh_mvu      83,850  ``mvu_lane`` (13,157, one of   the lanes register their operands, so the
+                    2), ``mvu_file`` (44,432),     MAC pipeline lies whole in the lane run.
+                    ``mvu_seq`` (4,136),           The operand path from the vector files
+                    ``mvu_tri`` (3,702),           through the select in ``qh_mvu`` (not
+                    ``mvu_norm`` (1,510)           laid out) into those registers is split
+                                                   between runs. ``mvu_file`` holds the V
+                                                   and Z files (9,932 flops) and has no
+                                                   sub-module, so it is laid out whole,
+                                                   like ``qh_proj`` and ``qh_ingest``.
+qh_wstore   99,190  ``wstore_bank`` (16,627),      paths inside the three runs. The weight
+                    ``wstore_stage`` (22,309),     read path, port arbitration and staging
+                    ``wstore_host`` (16,465)       forwarding are in ``qh_wstore`` itself
+                                                   (31 macros) and are not laid out by this
+                                                   split.
 =========== ======= ============================== ==========================================
 
-Unit cell counts are those of the synthesis table. Sub-unit counts are
-estimates from a generic yosys mapping of the unit with its hierarchy kept,
-and the flow's own count replaces each once the sub-unit has run. For
-``qh_mvu`` and ``qh_wstore`` that mapping gives about half of the unit's
-synthesized count, so their sub-units may be up to twice the size shown.
+Unit cell counts are those of the unit runs in the synthesis table. Sub-unit
+counts are those of the flow's synthesis of each sub-unit as its own top,
+which has no optimization across the sub-unit's ports, so they do not add up
+to the unit.
 
 Results
 ~~~~~~~
