@@ -369,18 +369,29 @@ Results
 
 The table is the output of ``make pnr-report`` for the designs that have
 been laid out. Cells are those of the flow's synthesis, before buffering and
-hold repair. Slack is in ps.
+hold repair. Slack is in ps, and the input hold column is the worst hold path
+at BC that starts at an input port.
 
-=========== ====== ====== ======== === ======== ======= ======== =======
-design      cells  nets   unrouted DRC setup WC hold WC setup BC hold BC
-=========== ====== ====== ======== === ======== ======= ======== =======
-qh_sched    6,394  8,474  0        0   +176.9   +22.6   +548.9   +13.4
-qh_regs     11,279 13,128 0        0   +262.1   +53.9   +487.0   +20.1
-=========== ====== ====== ======== === ======== ======= ======== =======
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
+design      cells  nets   unrouted DRC setup WC hold WC setup BC hold BC input hold BC result
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
+qh_sched    6,394  8,474  0        0   +176.9   +22.6   +548.9   +13.4   +13.4         met
+qh_dma      10,074 22,589 0        0   +20.9    +0.0    +358.9   +0.0    +0.0          met
+qh_regs     11,279 13,128 0        0   +262.1   +53.9   +487.0   +20.1   +20.1         met
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Both designs meet every layout criterion. The worst setup path of
-``qh_sched`` runs from ``close.info`` into ``u_close.revert``, and that of
-``qh_regs`` from ``rst_n`` to ``s_axil_wready``, both port paths.
+The three designs meet every layout criterion. ``qh_sched`` and ``qh_regs``
+were laid out from the RTL before the statistics registers and the export's
+statistics records were added, and are being laid out again. ``qh_dma`` is
+from the present RTL.
+
+The worst setup path of ``qh_sched`` runs from ``close.info`` into
+``u_close.revert``, and that of ``qh_regs`` from ``rst_n`` to
+``s_axil_wready``. In ``qh_dma`` it runs combinationally from ``close.info``
+through the close count of the slot and ``close_due`` to
+``csr.stats_skipped``, which leaves 667 ps for logic between the two 500 ps
+port delays. It was 0.3 ps short after global routing and has 20.9 ps after
+detailed routing.
 
 Port delays are relative to the ideal clock edge, while the flops inside a
 design see the propagated clock tree (about 110 ps at WC in ``qh_sched``).
@@ -389,14 +400,23 @@ hold repair pads every input path for it. Units with wide input buses need
 more hold buffers than the resizer's default cap of 20% of the instances.
 ``qh_dma`` stopped in clock tree synthesis with 1,333 hold endpoints behind
 ``acc.rdata``, 156 ps short after 2,004 buffers, so ``syn/pnr_hold.tcl``
-raises the cap to 100% before clock tree synthesis and global routing.
+raises the cap to 100% before clock tree synthesis and global routing. The
+present ``qh_dma`` then takes 5,933 hold buffers for 1,519 endpoints, and its
+cell utilization rises from about 40% to 64%.
 
 Hold at the unit inputs is checked with the SDC's 20 ps minimum input
-delay after the flow's hold repair. In both finished designs the worst hold
-path at BC starts at an input port and is met (+13.4 ps in ``qh_sched``,
-+20.1 ps in ``qh_regs``). The input-to-macro hold misses of the synthesis
-run (``qh_bfp``, ``qh_wstore``, ``qh_ingest`` and ``qh_mgs``) are not yet
-checked, because none of those units has finished layout.
+delay after the flow's hold repair. In the three finished designs the worst
+hold path at BC starts at an input port and is met. In ``qh_dma`` it is the
+read data of ``m_axi``, which passes to ``wload.st_data`` with no cell in
+between, so its slack is the wire delay alone. The input-to-macro hold misses
+of the synthesis run (``qh_bfp``, ``qh_wstore``, ``qh_ingest`` and
+``qh_mgs``) are not yet checked, because none of those units has finished
+layout.
+
+On the shared machine ``qh_sched`` and ``qh_regs`` took about an hour each
+and ``qh_dma`` 2 hours 10 minutes, 85 minutes of it in detailed routing.
+Pin access runs twice, in global and in detailed routing, and took 28 and 13
+minutes in ``qh_dma``.
 
 Gate-level checks
 -----------------
@@ -474,8 +494,9 @@ passed:
   cells, 221,108 um2, setup -5.6 ps at WC in the first multiply stage of
   lane 0 of ``qh_mvu``, hold +11.6 ps at BC, in 88 minutes. Its figures are
   in the known-issues list.
-- ``make pnr`` of every design but ``qh_sched`` and ``qh_regs``. The other
-  small units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large
-  units have no layout figures.
+- ``make pnr`` of every design but ``qh_sched``, ``qh_dma`` and ``qh_regs``,
+  and of ``qh_sched`` and ``qh_regs`` on the present RTL. The other small
+  units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large units
+  have no layout figures.
 - ``make gate-test``. The Verilator build of the full netlist did not finish,
   so no top-level test has run on a synthesized netlist.
