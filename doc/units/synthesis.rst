@@ -324,7 +324,7 @@ that happens.
 =========== ======= ============================== ==========================================
 unit        cells   laid out as                    timing of the full unit's paths
 =========== ======= ============================== ==========================================
-qh_sched    6,394   whole                          all paths
+qh_sched    6,302   whole                          all paths
 qh_dma      8,503   whole                          all paths
 qh_regs     11,457  whole                          all paths
 qh_bfp      23,491  whole                          all paths
@@ -333,44 +333,45 @@ qh_proj     42,716  whole                          all paths. Most of its logic 
                                                    ``qh_proj`` itself, above its one
                                                    sub-module ``qh_proj_quant``, so a split
                                                    would leave most of it out.
-qh_ingest   44,395  whole                          all paths. The framing check drives
+qh_ingest   44,501  whole                          all paths. The framing check drives
                                                    ``boundary``, ``present`` and ``discard``
                                                    combinationally into the table, clip
                                                    counters and capture, so a split would
                                                    cut those paths in two.
-qh_bf       189,761 ``bf_cmac`` (2,341, one of     every input of these modules comes
-                    64), ``bf_tree`` (1,959, one   straight from a flop of its driver (the
-                    of 8), ``bf_acc`` (3,767),     array registers the operands, and lane
-                    ``bf_scale`` (897),            products, tree sums, channel pairs and
-                    ``bf_out`` (1,683 and 12       scaled beats leave flops), so each
+qh_bf       181,292 ``bf_cmac`` (2,428, one of     every input of these modules comes
+                    64), ``bf_tree`` (1,947, one   straight from a flop of its driver (the
+                    of 8), ``bf_acc`` (8,260),     array registers the operands, and lane
+                    ``bf_scale`` (1,355),          products, tree sums, channel pairs and
+                    ``bf_out`` (9,209 with 12      scaled beats leave flops), so each
                     macros)                        register-to-register path lies whole in
                                                    one run. The operand registers and delay
                                                    lines of ``qh_bf_array`` (about 9,000
                                                    cells) are not laid out.
-qh_acm      128,050 ``acm_ctrl`` (20,665),         the entry registers its operands and its
-                    ``acm_rdport`` (7,471),        sum, so its multiply and accumulate paths
-                    ``acm_load`` (1,866),          lie whole in its run. Two paths have logic
+qh_acm      128,050 ``acm_ctrl`` (17,792),         the entry registers its operands and its
+                    ``acm_rdport`` (12,593),       sum, so its multiply and accumulate paths
+                    ``acm_load`` (3,603),          lie whole in its run. Two paths have logic
                     ``acm_entry`` (5,011, one of   on both sides of its boundary and are
                     16)                            split between runs: the triangle table of
                                                    ``qh_acm_lanes`` into the operand select,
                                                    and the magnitude into the row OR. The
-                                                   entry count is from the flow's synthesis
-                                                   of ``qh_acm_entry`` alone. The rest of
-                                                   ``qh_acm_lanes`` (about 1,400 cells) and
-                                                   the accumulator RAM wrapper (151 macros)
-                                                   are not laid out.
-qh_mvu      83,227  ``mvu_lane`` (11,063, one of   ``qh_mvu`` itself is only wiring. The
-                    2), ``mvu_file`` (33,260),     lanes register their operands, so the MAC
-                    ``mvu_datapath`` (5,213),      pipeline lies whole in the lane run. The
-                    ``mvu_seq`` (2,112),           operand path from the sequencer through
-                    ``mvu_tri`` (1,891 with its    the read select of the vector files and
-                    two queues), ``mvu_norm``      the operand select in ``mvu_datapath``
-                    (984)                          into those registers is split between
+                                                   rest of ``qh_acm_lanes`` (about 1,400
+                                                   cells) and the accumulator RAM wrapper
+                                                   (151 macros) are not laid out.
+qh_mvu      83,227  ``mvu_lane`` (13,157, one of   ``qh_mvu`` itself is only wiring. The
+                    2), ``mvu_file`` (44,432),     lanes register their operands, so the MAC
+                    ``mvu_datapath`` (about        pipeline lies whole in the lane run. The
+                    5,200), ``mvu_seq`` (4,136),   operand path from the sequencer through
+                    ``mvu_tri`` (3,702),           the read select of the vector files and
+                    ``mvu_norm`` (1,510)           the operand select in ``mvu_datapath``
+                                                   into those registers is split between
                                                    four runs. So are ``inflight`` and
                                                    ``load_blocked``, which the datapath
                                                    forms from the state of the other
                                                    sub-units and the sequencer uses to
-                                                   start a command.
+                                                   start a command. ``mvu_file`` holds the
+                                                   V and Z files (9,932 flops) and has no
+                                                   sub-module, so it is laid out whole,
+                                                   like ``qh_proj`` and ``qh_ingest``.
 qh_wstore   99,190  ``wstore_read`` (2,832),       every register and macro lies in one run,
                     ``wstore_row`` (12,380, one    and ``qh_wstore`` holds no logic. The
                     of 2), ``wstore_ram``          logic on the RAM data lies in the reading
@@ -383,29 +384,40 @@ qh_wstore   99,190  ``wstore_read`` (2,832),       every register and macro lies
                                                    and are split between runs.
 =========== ======= ============================== ==========================================
 
-Unit cell counts are those of the synthesis table. Sub-unit counts are
-estimates from a generic yosys mapping of the unit with its hierarchy kept,
-and the flow's own count replaces each once the sub-unit has run. For
-``qh_mvu`` and ``qh_wstore`` that mapping gives about half of the unit's
-synthesized count, so their sub-units may be up to twice the size shown.
+Unit cell counts are those of the unit runs in the synthesis table. Sub-unit
+counts are those of the flow's synthesis of each sub-unit as its own top,
+which has no optimization across the sub-unit's ports, so they do not add up
+to the unit.
 
 Results
 ~~~~~~~
 
 The table is the output of ``make pnr-report`` for the designs that have
 been laid out. Cells are those of the flow's synthesis, before buffering and
-hold repair. Slack is in ps.
+hold repair. Slack is in ps, and the input hold column is the worst hold path
+at BC that starts at an input port.
 
-=========== ====== ====== ======== === ======== ======= ======== =======
-design      cells  nets   unrouted DRC setup WC hold WC setup BC hold BC
-=========== ====== ====== ======== === ======== ======= ======== =======
-qh_sched    6,394  8,474  0        0   +176.9   +22.6   +548.9   +13.4
-qh_regs     11,279 13,128 0        0   +262.1   +53.9   +487.0   +20.1
-=========== ====== ====== ======== === ======== ======= ======== =======
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
+design      cells  nets   unrouted DRC setup WC hold WC setup BC hold BC input hold BC result
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
+qh_sched    6,394  8,474  0        0   +176.9   +22.6   +548.9   +13.4   +13.4         met
+qh_dma      10,074 22,589 0        0   +20.9    +0.0    +358.9   +0.0    +0.0          met
+qh_regs     11,279 13,128 0        0   +262.1   +53.9   +487.0   +20.1   +20.1         met
+=========== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Both designs meet every layout criterion. The worst setup path of
-``qh_sched`` runs from ``close.info`` into ``u_close.revert``, and that of
-``qh_regs`` from ``rst_n`` to ``s_axil_wready``, both port paths.
+The three designs meet every layout criterion. ``qh_sched`` and ``qh_regs``
+were laid out from the RTL before the statistics registers and the export's
+statistics records were added, and are being laid out again. ``qh_dma`` was
+laid out with the statistics records, before the export took its address
+from the record's base in one register.
+
+The worst setup path of ``qh_sched`` runs from ``close.info`` into
+``u_close.revert``, and that of ``qh_regs`` from ``rst_n`` to
+``s_axil_wready``. In ``qh_dma`` it runs combinationally from ``close.info``
+through the close count of the slot and ``close_due`` to
+``csr.stats_skipped``, which leaves 667 ps for logic between the two 500 ps
+port delays. It was 0.3 ps short after global routing and has 20.9 ps after
+detailed routing.
 
 Port delays are relative to the ideal clock edge, while the flops inside a
 design see the propagated clock tree (about 110 ps at WC in ``qh_sched``).
@@ -414,14 +426,23 @@ hold repair pads every input path for it. Units with wide input buses need
 more hold buffers than the resizer's default cap of 20% of the instances.
 ``qh_dma`` stopped in clock tree synthesis with 1,333 hold endpoints behind
 ``acc.rdata``, 156 ps short after 2,004 buffers, so ``syn/pnr_hold.tcl``
-raises the cap to 100% before clock tree synthesis and global routing.
+raises the cap to 100% before clock tree synthesis and global routing. The
+present ``qh_dma`` then takes 5,933 hold buffers for 1,519 endpoints, and its
+cell utilization rises from about 40% to 64%.
 
 Hold at the unit inputs is checked with the SDC's 20 ps minimum input
-delay after the flow's hold repair. In both finished designs the worst hold
-path at BC starts at an input port and is met (+13.4 ps in ``qh_sched``,
-+20.1 ps in ``qh_regs``). The input-to-macro hold misses of the synthesis
-run (``qh_bfp``, ``qh_wstore``, ``qh_ingest`` and ``qh_mgs``) are not yet
-checked, because none of those units has finished layout.
+delay after the flow's hold repair. In the three finished designs the worst
+hold path at BC starts at an input port and is met. In ``qh_dma`` it is the
+read data of ``m_axi``, which passes to ``wload.st_data`` with no cell in
+between, so its slack is the wire delay alone. The input-to-macro hold misses
+of the synthesis run (``qh_bfp``, ``qh_wstore``, ``qh_ingest`` and
+``qh_mgs``) are not yet checked, because none of those units has finished
+layout.
+
+On the shared machine ``qh_sched`` and ``qh_regs`` took about an hour each
+and ``qh_dma`` 2 hours 10 minutes, 85 minutes of it in detailed routing.
+Pin access runs twice, in global and in detailed routing, and took 28 and 13
+minutes in ``qh_dma``.
 
 Gate-level checks
 -----------------
@@ -529,9 +550,10 @@ passed:
   cells, 221,108 um2, setup -5.6 ps at WC in the first multiply stage of
   lane 0 of ``qh_mvu``, hold +11.6 ps at BC, in 88 minutes. Its figures are
   in the known-issues list.
-- ``make pnr`` of every design but ``qh_sched`` and ``qh_regs``. The other
-  small units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large
-  units have no layout figures.
+- ``make pnr`` of every design but ``qh_sched``, ``qh_dma`` and ``qh_regs``,
+  and of ``qh_sched`` and ``qh_regs`` on the present RTL. The other small
+  units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large units
+  have no layout figures.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
   but 1. No gate-level run has simulated delays, and the Verilator run has
   not used the platform's Verilog models of the combinational cells.
