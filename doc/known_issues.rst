@@ -61,49 +61,46 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - Only ``qh_sched`` and ``qh_regs`` have finished layout, and both meet
-       every criterion. ``qh_dma`` met hold after the hold-buffer cap was
-       raised but had not finished routing. ``qh_bfp``, ``qh_mgs``,
-       ``qh_proj``, ``qh_ingest`` and the sub-units of ``qh_bf``,
-       ``qh_acm``, ``qh_mvu`` and ``qh_wstore`` have not been run.
-   * - Layout of ``qh_acm_lanes`` and the top of ``qh_wstore``
-     - ``qh_acm_lanes`` (about 78,000 cells) is one module with no sub-module
-       to lay out on its own, and the logic of ``qh_wstore`` above its
-       sub-modules (weight read path, arbitration, staging forwarding, about
-       20,000 cells) is left out by the sub-unit split. Both need an RTL split
-       or a larger machine before they can be laid out.
-   * - ``make synth`` at full size
-     - The hierarchical run of ``qh_top``, taken on the RTL before the
-       statistics export and the active-bank readback were added, finished
-       in 88 minutes with 704,970 cells and 221,108 um2. Hold at BC is met
-       (+11.6 ps), and setup at WC misses by 5.6 ps on two endpoints in the
-       first multiply stage of lane 0 of ``qh_mvu`` (``a1_q`` to
-       ``split2_q``), where a pre-placement buffer chain on the operand takes
-       290 ps. The run has not been repeated on the present RTL.
+     - ``qh_dma`` meets every layout criterion (setup +20.9 ps at WC, hold
+       +0.0 ps at BC), and so do ``qh_sched`` and ``qh_regs`` on their earlier
+       RTL. ``qh_bfp``, ``qh_mgs``, ``qh_proj``, ``qh_ingest`` and the
+       sub-units of ``qh_bf``, ``qh_acm``, ``qh_mvu`` and ``qh_wstore`` have
+       not finished layout, so the block is not yet a release. A design takes
+       one to four hours on the shared machine, mostly because hold repair
+       pads every input for the clock tree latency that the ideal-clock port
+       delays leave out (5,933 buffers in ``qh_dma``, 18,579 in ``qh_bfp``).
+       ``mvu_file`` (44,432 cells) is past the 40,000-cell line and is
+       planned whole, because it has no sub-module.
+   * - Layout of the units that grew with the statistics export
+     - ``qh_sched`` and ``qh_regs`` were laid out on the RTL from before the
+       statistics export. In the full synthesis ``qh_regs`` has grown from
+       about 11,300 to 56,400 cells and ``qh_sched`` from about 6,400 to
+       12,100, because of the snapshot copies and the record's read
+       multiplexers. Their layout results are therefore out of date, and
+       ``qh_regs`` is now past the 40,000-cell line, so it needs a sub-unit
+       plan.
+   * - ``make synth`` run time
+     - ``make synth`` of the full ``qh_top`` took 88 minutes with the units
+       kept as modules, and 67 minutes on the present RTL, of which yosys
+       took 54 minutes. That is not well under an hour. Keeping the units as
+       modules was the second attempt, after a flat run stopped in ABC, and
+       67 minutes stands as the best figure.
    * - Gate-level checks
-     - The synthesized netlist has not been run through a top-level test or
-       the Icarus start from X, and there is no make target for them yet.
+     - ``make gate-reset`` and ``make gate-test`` pass on the ``make synth``
+       netlist, but only ``beam_unloaded_zero`` with seed 1 has run at gate
+       level. The Verilator run models the combinational cells by their
+       Liberty functions rather than the platform's Verilog models, and no
+       gate-level run simulates delays. ``make gate-test`` takes about 24
+       minutes and ``make gate-reset`` needs 7.4 GB.
    * - Hold at unit inputs
      - Unit-level timing before placement shows hold failures of up to 30 ps
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
        ``qh_mgs``, ``qh_ingest``). Hold repair in layout is expected to add
        the delay, which is checked only for the units laid out so far.
-   * - Cover points with no test
-     - ``make coverage`` reports every SVA cover point. Two have no test yet
-       and are waived in ``dv/coverage/cover_waivers.txt``: a collapse of
-       column 0 (``c_collapse_column0``), which needs a window whose
-       covariance is zero along the first column of the slot's warm start,
-       and a timed-out first address in the cycle another export comes due
-       (``c_export_skip_both``).
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.
        Unbounded attempts did not finish within 15 minutes.
-   * - Export ``axi`` proof time
-     - Since statistics records share the write channel, the ``axi`` task of
-       ``qh_dma_export`` took 788 s of its 900 s ``FORMAL_TIMEOUT`` on a
-       heavily loaded machine. A busy CI machine can time it out, which fails
-       ``make formal``.
 
 Weaknesses
 ----------
@@ -146,8 +143,40 @@ Weaknesses
        ``stats_export_collisions`` checks one record per close and a single
        switch point instead of the cycle itself. The ``c_stats_skip_busy``
        cover point counts both.
-   * - Statistics beat read path
-     - The statistics writer reads each beat from the copies in
-       ``qh_ingest`` and ``qh_sched`` through multiplexers of up to 32 ways,
-       flop to flop across unit boundaries in one cycle. The path has not
-       been timed in a full-size synthesis.
+   * - Statistics skip path in ``qh_dma``
+     - ``stats_skipped`` is formed without a register from ``close.info``
+       through the slot's close count and ``close_due``, where
+       ``export_skipped`` is registered. In the unit's layout this port-to-port
+       path has +20.9 ps between the two 500 ps port delays, and it meets
+       setup in the full top, but it leaves little margin.
+   * - Elaboration check and split interfaces
+     - ``make elab`` passed a version of the ``qh_wstore`` split in which one
+       interface port was connected to two sub-modules, each driving part of
+       it. The synthesis flow tied the outputs of that interface low, which
+       only a warning in its log and the unit's cell count showed. A module
+       split is therefore checked by a unit synthesis as well as by
+       ``make elab``.
+   * - Test wall-clock limit under load
+     - ``scripts/run_tests`` stops a test after 900 s of wall-clock time. On
+       a machine with a load average near 30, ``cov_stale_unmapped`` (about
+       2 minutes alone) reached that limit once. A heavily loaded CI machine
+       can fail a long test this way.
+   * - Remap check of the stress test
+     - ``stress_remap_during_solve`` accepts a spectrum that matches the
+       projected bank of any slot the channel was ever mapped to, so a bank
+       of the wrong one of those slots would pass.
+   * - Export counts in the host storm
+     - Because ``stress_host_storm`` changes the export mask and period at
+       random, only about two records are written per run and its export
+       counters are checked against bounds. Exact export checking under bus
+       errors is in ``stress_export_write_errors``.
+   * - Stale revert and commit at one boundary
+     - The interface document gives the outcome when a stale revert and a
+       commit of one slot meet at one boundary, but no top-level test
+       reaches it. A slot's windows are at least 1,024 spectra (about
+       1.05 million cycles) apart and the longest solve is about 750,000
+       cycles, so the meeting may not be reachable from the ports.
+   * - Abort test timing
+     - The commit request in ``solver_abort_sos_pending`` and
+       ``solver_abort_channel_pending`` lands within about 8 cycles of the
+       same place for seeds 1 to 8, so further seeds add little variety.

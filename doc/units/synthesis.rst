@@ -101,25 +101,29 @@ Full top
 =================================== =========================================
 figure                              value
 =================================== =========================================
-cells                               704,970
-area                                221,108 um2
-area after pre-placement buffering  229,038 um2
-setup WC                            -5.6 ps, two endpoints, TNS -7.3 ps
+cells                               710,255
+area                                224,379 um2
+area after pre-placement buffering  232,871 um2
+setup WC                            +116.1 ps
 hold BC                             +11.6 ps
-yosys run time and peak memory      70 minutes (ABC 50), 2.4 GB
-timing run time and peak memory     15 minutes on two threads, 3.9 GB
+yosys run time and peak memory      54 minutes, 2.3 GB
+whole ``make synth``                67 minutes
 =================================== =========================================
 
-The run times were taken on an 8-core machine shared with other jobs, with a
-load average between 6 and 19. The whole of ``make synth`` took 88 minutes.
+The run was taken on the RTL with the statistics export, the reworked
+vector engine and the lane and weight-store splits, before the export
+address change that followed them. An 8-core machine was shared with other
+jobs at a load average between 4 and 15. The run before it, on the RTL
+before the splits, gave the same worst paths within 0.1 ps, 706,370 cells
+and 223,531 um2 in 80 minutes.
 
-Both failing endpoints are in the first multiply stage of lane 0 of
-``qh_mvu``, from ``u_mvu/g_lane[0].u_lane.a1_q[2]`` to
-``u_mvu/g_lane[0].u_lane.split2_q[110]`` (-5.6 ps) and ``split2_q[109]``
-(-1.7 ps). The operand ``a1_q`` feeds all four partial products, and its
-pre-placement buffer chain takes 290 ps of the path. The unit's own run has
-+61 ps on the same stage. ``qh_mvu`` is being reworked for area, so the path
-is left to that rework and is not fixed here.
+The worst setup path is the four-beat accumulator of ``qh_bf``
+(``u_bf/u_acc.acc[52]`` to ``acc[76]``), the unit's own worst path, and
+the ten worst endpoints are all in the accumulator and multiplier stages of
+``qh_bf``, up to +158.1 ps. Every other endpoint, the statistics record's read of the copies in ``qh_ingest`` and
+``qh_sched`` included, has at least +116.1 ps. The earlier run on the RTL
+before the statistics export missed by 5.6 ps in the first multiply stage of
+a ``qh_mvu`` lane, which the engine rework removed.
 
 At the top every macro pin is driven by a flop, so the port-to-macro hold
 failures of the unit runs do not appear. The worst hold path runs from the
@@ -130,46 +134,49 @@ staging rows of ``qh_wstore`` to the write data of a quiescent macro.
 ======== ======= ========== ======
 unit     cells   area (um2) share
 ======== ======= ========== ======
-wstore   97,892  94,205     42.6%
-acm      126,485 51,925     23.5%
-bf       189,833 29,093     13.2%
-mvu      129,322 16,817     7.6%
-mgs      24,817  8,725      3.9%
-ingest   43,306  6,995      3.2%
-proj     43,497  5,415      2.4%
-bfp      23,330  4,342      2.0%
-regs     11,264  1,547      0.7%
-dma      8,782   1,289      0.6%
-sched    6,442   755        0.3%
-total    704,970 221,108
+wstore   99,008  94,249     42.0%
+acm      126,490 51,913     23.1%
+bf       180,520 28,110     12.5%
+mvu      83,125  11,924     5.3%
+mgs      25,544  8,831      3.9%
+regs     56,517  8,704      3.9%
+ingest   49,666  7,845      3.5%
+proj     43,242  5,380      2.4%
+bfp      23,564  4,363      1.9%
+sched    12,229  1,548      0.7%
+dma      10,350  1,513      0.7%
+total    710,255 224,379
 ======== ======= ========== ======
 
 Units
 ~~~~~
 
-Each unit was also synthesized and timed alone. Their cell counts are within
-3% of the same units in the full run.
+Each unit was also synthesized and timed alone, from its present RTL.
 
 ======== ======= ========== ============= ============
 unit     cells   area (um2) setup WC (ps) hold BC (ps)
 ======== ======= ========== ============= ============
 bf       181,292 28,192     +100          +9
-acm      128,050 52,060     +378          +8
-wstore   99,190  94,239     +387          -30
+acm      128,421 52,096     +385          +8
+wstore   99,186  94,240     +401          -30
 bfp      23,491  4,358      +563          -30
-sched    6,302   749        +442          +23
-regs     11,457  1,560      +813          +12
-dma      8,503   1,278      +349          +7
-ingest   44,501  7,096      +372          -0.2
+sched    12,180  1,545      +245          +12
+regs     56,934  8,444      +308          +12
+dma      10,253  1,488      +16           +7
+ingest   49,819  7,842      +291          -0.2
 mvu      83,227  11,917     +278          +24
 mgs      24,509  8,616      +213          -7
 proj     42,716  5,264      +277          +23
 ======== ======= ========== ============= ============
 
-The ``qh_ingest`` figures were taken before the statistics snapshot copies
-were added to it. The other units were synthesized from their present RTL,
-``qh_dma``, ``qh_mgs`` and ``qh_proj`` after their fixes and ``qh_mvu``
-after the rework below.
+The statistics export added its snapshot copies and record multiplexers to
+``qh_regs``, ``qh_sched`` and ``qh_ingest``, which is why they have grown
+since the first runs. The worst path of ``qh_dma`` runs from the
+``close.info`` input straight to the ``stats_skipped`` output, which is
+formed without a register, so it carries both 500 ps port delays of the SDC
+in the unit run. The same path meets setup with more than +116 ps in the
+full top. The hold failures of up to 30 ps run from input ports straight to
+macro pins and do not appear at the top.
 
 Setup fixes
 -----------
@@ -544,12 +551,9 @@ Not run
 The following were not run or did not finish, and none of them counts as
 passed:
 
-- ``make synth`` of the full ``qh_top`` on the present RTL. The run with
-  each unit kept as a module was taken on the RTL before the statistics
-  export, the active-bank readback and the vector engine rework: 704,970
-  cells, 221,108 um2, setup -5.6 ps at WC in the first multiply stage of
-  lane 0 of ``qh_mvu``, hold +11.6 ps at BC, in 88 minutes. Its figures are
-  in the known-issues list.
+- ``make synth`` on the RTL after the export address change. That change
+  moves the export's base into its address register and adds no logic path
+  of note.
 - ``make pnr`` of every design but ``qh_sched``, ``qh_dma`` and ``qh_regs``,
   and of ``qh_sched`` and ``qh_regs`` on the present RTL. The other small
   units, ``qh_proj``, ``qh_ingest`` and every sub-unit of the large units

@@ -55,7 +55,9 @@ the unit benches and the top-level tests in `dv/tb/tests.list`, and
 `make test-long` the 4,096-spectrum solver targets. `make coverage` runs the
 same benches and list with coverage on, `make formal` the SymbiYosys proofs,
 and `make mutants` the mutation table. `make synth`, `make storage` and
-`make pnr` run the ASAP7 flow (see the synthesis document).
+`make pnr` run the ASAP7 flow (see the synthesis document). `make gate`
+takes the `make synth` netlist through reset from X in Icarus and through
+the short top-level test `beam_unloaded_zero` in Verilator.
 
 The test command of this repository is `make ci` (lint, elab, coverage with
 its cover point report, formal side by side with the 4,096-spectrum runs of
@@ -82,8 +84,10 @@ OpenROAD flow scripts with the ASAP7 platform.
 | rank against the double-precision projector under the same threshold rule | equal | equal in all nine runs | `make test-long` |
 | look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB in all nine runs | `make test-long` |
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
-| setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +61 ps worst (qh_mvu), every unit met | `make -C syn synth-unit` |
-| full qh_top before placement, RTL before the statistics export: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 704,970 cells, 221,108 um2, -5.6 ps (qh_mvu lane 0), +11.6 ps | `make synth` |
+| setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +16 ps worst (qh_dma, a port-to-port path), every unit met | `make -C syn synth-unit` |
+| full qh_top before placement: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 710,255 cells, 224,379 um2, +116.1 ps (qh_bf accumulator), +11.6 ps | `make synth` |
+| synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (24 minutes, 3.9 GB) | `make gate-test` |
+| synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (7 minutes, 7.4 GB) | `make gate-reset` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,361,664 | `make storage` |
 | line and branch coverage of the RTL | 90% | 98.4% and 96.3% | `make coverage` |
 | cover points of the verification plan | every point hit or waived with a reason | 84 of 89 hit, 3 unreachable by design, 2 with no test yet | `make coverage` |
@@ -99,11 +103,15 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 
 `make pnr` takes each unit through the stock OpenROAD flow from one config
 and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
-and its reasons are in the synthesis document, section Layout). Two units
-have finished so far. The others have not been laid out, and
-`make -C syn pnr-report` fails until every unit of the plan has its report.
+and its reasons are in the synthesis document, section Layout). Three units
+have finished. `qh_sched` and `qh_regs` were laid out on the RTL before the
+statistics export, which has since grown them, and are being laid out
+again. The other units have not finished layout, so the block is not yet a
+release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
+unit of the plan has its report.
 
 | unit | size or split | cells | nets routed | router DRC | setup WC | hold BC | make target |
 |---|---|---|---|---|---|---|---|
-| qh_sched | whole | 6,394 | 8,474 of 8,474 | 0 | +176.9 ps | +13.4 ps | `make pnr` |
-| qh_regs | whole | 11,279 | 13,128 of 13,128 | 0 | +262.1 ps | +20.1 ps | `make pnr` |
+| qh_sched (earlier RTL) | whole | 6,394 | 8,474 of 8,474 | 0 | +176.9 ps | +13.4 ps | `make pnr` |
+| qh_dma | whole | 10,074 | 22,589 of 22,589 | 0 | +20.9 ps | +0.0 ps | `make pnr` |
+| qh_regs (earlier RTL) | whole | 11,279 | 13,128 of 13,128 | 0 | +262.1 ps | +20.1 ps | `make pnr` |
