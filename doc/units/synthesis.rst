@@ -526,20 +526,23 @@ Each Verilator step and the test are cut after ``GATE_TIMEOUT`` seconds
 (3,600) and then fail.
 
 The results below were taken with two jobs on a shared 8-core machine. The
-present netlist is the ``make synth`` run of the RTL with the statistics
-export and the reworked vector engine. The earlier one is the run taken
-before the statistics export, with the same top-level ports.
+present netlist is the ``make synth`` run in the table of the full top
+above. The one before it is the run taken before the lane and weight-store
+splits, and the earlier one the run taken before the statistics export,
+with the same top-level ports.
 
 ============== =========== ======== ===========================================
 target         netlist     result   run time and peak memory
 ============== =========== ======== ===========================================
-``gate-test``  present     passed   24 minutes, 3.9 GB
+``gate-test``  present     passed   20 minutes, 3.0 GB
 ``gate-reset`` present     passed   7 minutes, 7.4 GB in the Icarus compile
+``gate-test``  before      passed   24 minutes, 3.9 GB
+``gate-reset`` before      passed   7 minutes, 7.4 GB in the Icarus compile
 ``gate-test``  earlier     passed   23 minutes, 3.2 GB
 ``gate-reset`` earlier     passed   5 minutes, 7.4 GB in the Icarus compile
 ============== =========== ======== ===========================================
 
-The present netlist holds 706,155 cells, of which 85,075 are flops, and 215
+The netlist before the splits holds 706,155 cells, of which 85,075 are flops, and 215
 macros. ``gate-flat`` turns it into 1,648,750 gates in 3 minutes. Verilating
 the units then takes 7.5 minutes (``qh_bf`` is the largest at 4.7 minutes and
 3.0 GB allocated), compiling them 11 minutes, the top build one minute and
