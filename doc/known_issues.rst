@@ -90,7 +90,7 @@ Checks not run or not in CI
        netlist, but only ``beam_unloaded_zero`` with seed 1 has run at gate
        level. The Verilator run models the combinational cells by their
        Liberty functions rather than the platform's Verilog models, and no
-       gate-level run simulates delays. ``make gate-test`` takes about 24
+       gate-level run simulates delays. ``make gate-test`` takes about 20
        minutes and ``make gate-reset`` needs 7.4 GB.
    * - Hold at unit inputs
      - Unit-level timing before placement shows hold failures of up to 30 ps
