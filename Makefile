@@ -151,7 +151,24 @@ gate-reset: gate-inputs
 	grep -q "^TEST PASSED gate_reset" $(GATE)/reset/run.log
 
 # the CI run: coverage runs the unit benches and the top-level list, with assertions on
-ci: lint elab coverage ci-formal-long mutants-ci
+CI_STAGES := lint elab coverage ci-formal-long mutants-ci
+CI_START := $(shell date +%s)
+
+.PHONY: $(CI_STAGES:%=stage-%)
+
+ci: $(CI_STAGES:%=stage-%)
+	@echo "STAGE ci $$(( $$(date +%s) - $(CI_START) )) s wall"
+
+# wall and processor time (user+sys) of each stage. times runs in this shell, not in a
+# pipe, because only here does it count the processor time of the stage's make.
+$(CI_STAGES:%=stage-%): stage-%:
+	@mkdir -p $(BUILD)/ci; start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory $* || status=$$?; \
+	times >$(BUILD)/ci/$*.times; \
+	awk -v stage=$* -v verdict=$$([ $$status = 0 ] && echo passed || echo failed) -v wall=$$(( $$(date +%s) - start )) \
+	  'END {for (i = 1; i <= 2; i++) {split($$i, part, /[ms]/); cpu += part[1] * 60 + part[2]} \
+	  printf "STAGE %s %s %d s wall %.0f s cpu\n", stage, verdict, wall, cpu}' $(BUILD)/ci/$*.times; \
+	exit $$status
 
 # the long runs share the machine with the proofs, which keep one core busy
 # -k so that a failed proof still leaves every MEASURED line in the log
