@@ -57,12 +57,13 @@ $(TOP_BIN): FORCE
 	  -Mdir $(BUILD)/top/obj -o Vqh_top >$(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
 
+# MAKE is passed on, so that under make -j the runs take their slots from its pool
 top-tests: $(TOP_BIN)
-	scripts/run_tests dv/tb/tests.list $(TOP_BIN) $(BUILD)/top
+	MAKE="$(MAKE)" scripts/run_tests dv/tb/tests.list $(TOP_BIN) $(BUILD)/top
 
 # the 4,096-spectrum solver targets, about 6 million cycles each
 test-long: $(TOP_BIN)
-	TEST_TIMEOUT=3600 scripts/run_tests dv/tb/tests_long.list $(TOP_BIN) $(BUILD)/top-long
+	TEST_TIMEOUT=3600 MAKE="$(MAKE)" scripts/run_tests dv/tb/tests_long.list $(TOP_BIN) $(BUILD)/top-long
 
 mutants:
 	scripts/mutants run
@@ -190,7 +191,8 @@ COVER_TOP := $(COVER)/top/obj/Vqh_top
 coverage: $(COVER_TOP) $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UNIT_TESTS)))
 	rm -rf $(COVER)/top/data
 	mkdir -p $(COVER)/top/data
-	QH_COVERAGE_DIR=$(abspath $(COVER)/top/data) scripts/run_tests dv/tb/tests.list $(COVER_TOP) $(COVER)/top \
+	QH_COVERAGE_DIR=$(abspath $(COVER)/top/data) MAKE="$(MAKE)" \
+	  scripts/run_tests dv/tb/tests.list $(COVER_TOP) $(COVER)/top \
 	  && echo 0 >$(COVER)/top/status || echo 1 >$(COVER)/top/status
 	verilator_coverage -write $(COVER)/coverage.dat $(COVER)/top/data/*.dat $(COVER)/unit/*/coverage.dat
 	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt dv/coverage/cover_waivers.txt

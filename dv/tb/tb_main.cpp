@@ -8,16 +8,23 @@
 int main(int argc, char** argv) {
   qh::Options options;
   bool list = false;
+  bool list_cycles = false;
   for (int n = 1; n < argc; ++n) {
     if (!std::strcmp(argv[n], "--test") && n + 1 < argc) options.test = argv[++n];
     else if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) options.seed = std::strtoull(argv[++n], nullptr, 0);
     else if (!std::strcmp(argv[n], "--trace") && n + 1 < argc) options.trace = argv[++n];
     else if (!std::strcmp(argv[n], "--verbose")) options.verbose = true;
     else if (!std::strcmp(argv[n], "--list")) list = true;
+    else if (!std::strcmp(argv[n], "--list-cycles")) list_cycles = true;
   }
 
   if (list) {
     for (const auto& test : qh::test_registry()) std::printf("%s\n", test.name.c_str());
+    return 0;
+  }
+  if (list_cycles) {
+    for (const auto& test : qh::test_registry())
+      std::printf("%s %llu\n", test.name.c_str(), (unsigned long long)test.watchdog);
     return 0;
   }
 
