@@ -3,6 +3,8 @@ SHELL := /bin/bash
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# compile jobs of each verilator build, fewer under make ci, where builds run beside other work
+BUILD_JOBS ?= $(JOBS)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -14,7 +16,7 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci ci-formal-long lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
+.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
 
 all: lint elab test
 
@@ -50,6 +52,9 @@ $(BUILD)/unit/%/passed: FORCE
 
 TOP_BIN := $(BUILD)/top/obj/Vqh_top
 
+$(TOP_BIN): override JOBS := $(BUILD_JOBS)
+$(BUILD)/unit/%/passed: override JOBS := $(BUILD_JOBS)
+
 $(TOP_BIN): FORCE
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) --cc --exe --build -Wno-fatal $(SIM_FLAGS) -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" \
@@ -70,7 +75,7 @@ mutants:
 
 mutants-ci:
 	units=$$(grep -vE '^\s*(#|$$)' dv/mutants/ci_units || true); \
-	if [ -z "$$units" ]; then echo "mutants-ci: no units in dv/mutants/ci_units"; else scripts/mutants run $$units; fi
+	if [ -z "$$units" ]; then echo "mutants-ci: no units in dv/mutants/ci_units"; else JOBS=$(JOBS) scripts/mutants run $$units; fi
 
 synth:
 	$(MAKE) -C syn synth
@@ -151,14 +156,20 @@ gate-reset: gate-inputs
 	vvp -n $(GATE)/reset/tb_qh_gate_reset.vvp | tee $(GATE)/reset/run.log
 	grep -q "^TEST PASSED gate_reset" $(GATE)/reset/run.log
 
-# the CI run: coverage runs the unit benches and the top-level list, with assertions on
-CI_STAGES := lint elab coverage ci-formal-long mutants-ci
-CI_START := $(shell date +%s)
+# the CI run: coverage runs the unit benches and the top-level list, with assertions on.
+# The stages draw on one pool of JOBS make slots and start in this order, so that the
+# longest chain (top build, then cov_full_scale_16384) starts first. Each verilator build
+# compiles on a quarter of the slots, to bound the memory of builds that overlap.
+CI_STAGES := test-long coverage formal lint elab mutants-ci
+CI_BUILD_JOBS := $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 
 .PHONY: $(CI_STAGES:%=stage-%)
 
-ci: $(CI_STAGES:%=stage-%)
-	@echo "STAGE ci $$(( $$(date +%s) - $(CI_START) )) s wall"
+ci:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -k -j$(JOBS) --no-print-directory BUILD_JOBS=$(CI_BUILD_JOBS) $(CI_STAGES:%=stage-%) || status=$$?; \
+	echo "STAGE ci $$([ $$status = 0 ] && echo passed || echo failed) $$(( $$(date +%s) - start )) s wall"; \
+	exit $$status
 
 # wall and processor time (user+sys) of each stage. times runs in this shell, not in a
 # pipe, because only here does it count the processor time of the stage's make.
@@ -167,14 +178,9 @@ $(CI_STAGES:%=stage-%): stage-%:
 	$(MAKE) --no-print-directory $* || status=$$?; \
 	times >$(BUILD)/ci/$*.times; \
 	awk -v stage=$* -v verdict=$$([ $$status = 0 ] && echo passed || echo failed) -v wall=$$(( $$(date +%s) - start )) \
-	  'END {for (i = 1; i <= 2; i++) {split($$i, part, /[ms]/); cpu += part[1] * 60 + part[2]} \
-	  printf "STAGE %s %s %d s wall %.0f s cpu\n", stage, verdict, wall, cpu}' $(BUILD)/ci/$*.times; \
+	  'NR == 2 {for (i = 1; i <= 2; i++) {split($$i, part, /[ms]/); cpu += part[1] * 60 + part[2]}} \
+	  END {printf "STAGE %s %s %d s wall %.0f s cpu\n", stage, verdict, wall, cpu}' $(BUILD)/ci/$*.times; \
 	exit $$status
-
-# the long runs share the machine with the proofs, which keep one core busy
-# -k so that a failed proof still leaves every MEASURED line in the log
-ci-formal-long:
-	$(MAKE) -k -j2 --no-print-directory formal test-long
 
 clean:
 	rm -rf $(BUILD)
@@ -186,17 +192,23 @@ COVER := $(BUILD)/cover
 COVER_FLAGS := --coverage-line --coverage-user
 COVER_TOP := $(COVER)/top/obj/Vqh_top
 
-.PHONY: coverage formal
+.PHONY: coverage coverage-top formal
 
-coverage: $(COVER_TOP) $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UNIT_TESTS)))
+coverage: coverage-top $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UNIT_TESTS)))
+	verilator_coverage -write $(COVER)/coverage.dat $(COVER)/top/data/*.dat $(COVER)/unit/*/coverage.dat
+	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt dv/coverage/cover_waivers.txt
+	test "$$(cat $(COVER)/top/status)" = 0
+
+# the top-level list starts once its own binary is built, beside the unit benches
+coverage-top: $(COVER_TOP)
 	rm -rf $(COVER)/top/data
 	mkdir -p $(COVER)/top/data
 	QH_COVERAGE_DIR=$(abspath $(COVER)/top/data) MAKE="$(MAKE)" \
 	  scripts/run_tests dv/tb/tests.list $(COVER_TOP) $(COVER)/top \
 	  && echo 0 >$(COVER)/top/status || echo 1 >$(COVER)/top/status
-	verilator_coverage -write $(COVER)/coverage.dat $(COVER)/top/data/*.dat $(COVER)/unit/*/coverage.dat
-	scripts/coverage $(COVER)/coverage.dat dv/coverage/exclusions.txt dv/coverage/cover_waivers.txt
-	test "$$(cat $(COVER)/top/status)" = 0
+
+$(COVER_TOP): override JOBS := $(BUILD_JOBS)
+$(COVER)/unit/%/coverage.dat: override JOBS := $(BUILD_JOBS)
 
 $(COVER_TOP): FORCE
 	mkdir -p $(COVER)/top
@@ -217,20 +229,20 @@ $(COVER)/unit/%/coverage.dat: FORCE
 	grep -q "TEST PASSED" $(COVER)/unit/$*/run.log || { tail -20 $(COVER)/unit/$*/run.log; exit 1; }
 
 # formal: small instances under SymbiYosys, one directory per task
-FORMAL_RUNS := fifo:flops fifo:ram fifo:cover wstore_bank:prove wstore_bank:cover \
-  dma_export:axi dma_export:progress dma_export:cover
+# longest first, because make -j starts them in this order
+FORMAL_RUNS := dma_export:axi dma_export:progress fifo:ram wstore_bank:prove fifo:flops \
+  dma_export:cover wstore_bank:cover fifo:cover
 FORMAL_TIMEOUT ?= 900
 
-formal:
-	mkdir -p $(COVER)/formal
-	status=0; \
-	for run in $(FORMAL_RUNS); do \
-	  unit=$${run%%:*}; task=$${run#*:}; \
-	  start=$$(date +%s); \
-	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(COVER))/formal/$$unit-$$task qh_$$unit.sby $$task) \
-	    >$(COVER)/formal/$$unit-$$task.log 2>&1; \
-	  verdict=$$(grep -o 'DONE ([A-Z]*' $(COVER)/formal/$$unit-$$task.log | tail -1 | cut -c7-); \
-	  echo "$${verdict:-TIMEOUT} $$unit $$task $$(( $$(date +%s) - start )) s"; \
-	  [ "$$verdict" = PASS ] || status=1; \
-	done; \
-	exit $$status
+FORMAL_VERDICTS := $(foreach run,$(FORMAL_RUNS),$(COVER)/formal/$(subst :,-,$(run)).verdict)
+
+# each task is its own make job, so that the tasks run side by side under make -j
+formal: $(FORMAL_VERDICTS)
+	@for verdict in $^; do grep -q "^PASS " $$verdict || exit 1; done
+
+$(FORMAL_VERDICTS): $(COVER)/formal/%.verdict: FORCE
+	@mkdir -p $(@D); run=$*; unit=$${run%-*}; task=$${run##*-}; start=$$(date +%s); \
+	(cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(COVER))/formal/$* qh_$$unit.sby $$task) \
+	  >$(COVER)/formal/$*.log 2>&1 || true; \
+	verdict=$$(grep -o 'DONE ([A-Z]*' $(COVER)/formal/$*.log | tail -1 | cut -c7-); \
+	echo "$${verdict:-TIMEOUT} $$unit $$task $$(( $$(date +%s) - start )) s" | tee $@
