@@ -16,6 +16,13 @@ TB_CFLAGS := -O2 -std=c++17
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
+# the generated makefiles of Verilator compile through ccache where it is installed
+CCACHE := $(shell command -v ccache)
+OBJCACHE ?= $(if $(CCACHE),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
 .PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
 
 all: lint elab test
