@@ -333,6 +333,14 @@ bit-exact on the quiescent or the projected weights, switching once. The first
 spectrum whose output differs from the quiescent weights gives the distance from
 the boundary that ends the window to the first spectrum on new weights.
 
+Some tests place an action against the commit, and take its timing from a
+first run of the same stimulus. That run is not simulated again from reset.
+The test process is forked, with Verilator's process-level clone calls
+(``prepareClone`` and ``atClone``), at a boundary ahead of every action of the
+second run. The child runs on alone until it has the timing, writes its own
+coverage file and hands the timing back, and the parent then goes on as the
+second run, so the window is simulated once.
+
 Tests
 ~~~~~
 
@@ -435,22 +443,22 @@ that misses a target is marked ``known-failure`` in its list.
      - slot on a channel never loaded: rank-0 commit, output zero in every spectrum from a random initial state
      - short
    * - solver_remap_at_commit
-     - a first run finds the commit boundary, the second moves slot 0 to channel 180 at that boundary: commit discarded, both channels on quiescent weights throughout
+     - a first run finds the commit boundary, the second moves slot 0 to channel 180 at that boundary: commit discarded, both channels on quiescent weights throughout. The first run is forked at the window-end boundary and stops at the first spectrum on new weights, so the test simulates one window, about 1.2 million cycles, and still reaches its checks and cover points
      - short
    * - solver_remap_in_flight
-     - the same move halfway through the solve
+     - the same move halfway through the solve, with the first run forked in the same way, in about 1.2 million cycles with the same checks and cover points
      - short
    * - solver_load_during_projection
-     - a reload of channel 77 in the spectrum before the commit: the load lands, and the projection comes from one set, never a mix
+     - a reload of channel 77 in the spectrum before the commit: the load lands, and the projection comes from one set, never a mix. The commit boundary comes from a first run forked at the window-end boundary, and the test simulates about 1.2 million cycles with the same checks and cover points
      - short
    * - solver_drops_pending
      - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank
      - short
    * - solver_remap_projection
-     - four interferers at one beat a cycle, so the rank-4 projector outlasts a spectrum, and the move of solver_remap_at_commit taking effect one boundary before the commit boundary: commit discarded, both channels on quiescent weights throughout
+     - four interferers at one beat a cycle, so the rank-4 projector outlasts a spectrum, and the move of solver_remap_at_commit taking effect one boundary before the commit boundary: commit discarded, both channels on quiescent weights throughout. The first run is forked as in solver_remap_at_commit, and the test simulates about 1.2 million cycles with the same checks and cover points
      - short
    * - solver_abort_sos_pending, solver_abort_channel_pending
-     - a first run without aborts times the commit request from the window-end boundary by reads of the idle bank's shift word, then after a reset every spectrum from the second after the close to the fourth before the probe is cut at channel 250 by an early sos, or by a channel error. The sos after the close is held back so that the request falls, by seed, in one eighth of an aborted spectrum between 32 cycles after its sos and 64 cycles before its aborting beat. The shift word must be seen written inside that spectrum before its aborting beat, and the next spectrum must be the first on new weights: outputs bit-exact with one bank per spectrum, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied
+     - a first run without aborts, forked four spectra before the close, times the commit request from the window-end boundary by reads of the idle bank's shift word, then every spectrum from the second after the close to the fourth before the probe is cut at channel 250 by an early sos, or by a channel error. The sos after the close is held back so that the request falls, by seed, in one eighth of an aborted spectrum between 32 cycles after its sos and 64 cycles before its aborting beat. The shift word must be seen written inside that spectrum before its aborting beat, and the next spectrum must be the first on new weights: outputs bit-exact with one bank per spectrum, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied. Each test simulates about 1.2 million cycles and still reaches its checks and cover points
      - short
    * - close_outcome_pairs
      - one close of every slot at the nominal rate with SOLVER_MAX_ITER 47, slots unmapped, moved in mid window, moved at the boundary after the window, or clipping on every snapshot under a clip limit of 16: close outcomes in the planned order, outcome counters and LAST_OUTCOME of every slot as modelled, 32 exact records

@@ -1,12 +1,21 @@
+#include <fcntl.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <cmath>
 #include <cstdio>
+#include <filesystem>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <memory>
 #include <optional>
 #include <string>
+#include <system_error>
+#include <type_traits>
 #include <vector>
 
+#include "Vqh_top.h"
 #include "cov_bench.h"
 #include "qh_regs.h"
 
@@ -338,8 +347,60 @@ QH_TEST(solver_unloaded_channel, 1500000) {
 
 namespace {
 
-// a first run finds the boundary at which the commit applies, then the same stimulus is run again with
-// the remap or the weight load placed against that boundary
+// a child process must not write into the parent's trace file
+void discard_trace(Harness& h) {
+  if (h.options().trace.empty()) return;
+  const int null = open("/dev/null", O_WRONLY);
+  for (const auto& entry : std::filesystem::directory_iterator("/proc/self/fd")) {
+    std::error_code error;
+    const auto target = std::filesystem::read_symlink(entry.path(), error);
+    if (!error && std::filesystem::equivalent(target, h.options().trace, error))
+      dup2(null, std::stoi(entry.path().filename().string()));
+  }
+}
+
+// a first run that only times the solve is the same simulation as the second up to the point where they
+// part, so it is forked there instead of run again from reset. The child hands back one value, writes its
+// own coverage file and leaves with _exit, which keeps it from printing a verdict.
+template <typename Value>
+Value run_forked(Harness& h, const std::function<Value()>& body) {
+  static_assert(std::is_trivially_copyable_v<Value>);
+  int link[2];
+  if (pipe(link) != 0) fail("no pipe for the forked first run");
+  std::fflush(stdout);
+  h.top().prepareClone();
+  const pid_t child = fork();
+  h.top().atClone();
+  if (child < 0) fail("fork of the first run failed");
+
+  if (child == 0) {
+    close(link[0]);
+    discard_trace(h);
+    int status = 1;
+    try {
+      const Value value = body();
+      if (write(link[1], &value, sizeof value) == ssize_t(sizeof value)) status = 0;
+    } catch (const std::exception& error) {
+      h.log(std::string("first run failed: ") + error.what());
+    }
+    h.top().final();
+    std::fflush(stdout);
+    _exit(status);
+  }
+
+  close(link[1]);
+  Value value{};
+  const ssize_t got = read(link[0], &value, sizeof value);
+  close(link[0]);
+  int status = 0;
+  if (waitpid(child, &status, 0) != child || !WIFEXITED(status) || WEXITSTATUS(status) != 0 ||
+      got != ssize_t(sizeof value))
+    fail("the forked first run did not finish");
+  return value;
+}
+
+// the remap and load tests share one stimulus, and a first run finds the boundary at which the commit
+// applies so that the second can place its action against it
 const Scenario kRepeat{"inr25", 1024, 1, 0, "full", 14};
 
 void setup_repeat(Harness& h, SolverRun& run) {
@@ -349,27 +410,29 @@ void setup_repeat(Harness& h, SolverRun& run) {
   run.configure();
 }
 
-uint64_t commit_boundary(Harness& h, const Scenario& scenario = kRepeat) {
-  uint64_t first = 0;
-  {
-    SolverRun run(h, scenario);
-    setup_repeat(h, run);
-    run.start();
-    run.finish();
-    first = run.report_latency(false);
-  }
-  h.reset();
-  h.sink.check = true;
-  h.sink.delivered.clear();
+// forked at the window-end boundary, ahead of every action of the second run
+uint64_t commit_boundary(Harness& h, SolverRun& run) {
+  if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
+  const uint64_t first = run_forked<uint64_t>(h, [&run] {
+    for (uint64_t boundary = run.window_end + 2; boundary <= run.probe_first; ++boundary) {
+      if (!run.bench.wait_boundaries(boundary, 100000)) break;
+      if (run.first_new_spectrum()) return run.report_latency(false);
+    }
+    fail("first run: channel " + std::to_string(kChannel) + " never left its quiescent weights");
+  });
+  h.log("first run: commit applied at boundary " + std::to_string(first));
   return first;
 }
 
-// slot 0 moves from channel 77 to channel 180, and the move takes effect at the given boundary
-void remap_against_commit(Harness& h, uint64_t remap_boundary, const char* name,
+// slot 0 moves from channel 77 to channel 180, and the move takes effect at the boundary placed against
+// the commit boundary
+void remap_against_commit(Harness& h, const char* name, const std::function<uint64_t(uint64_t)>& place,
                           const Scenario& scenario = kRepeat) {
   SolverRun run(h, scenario);
   setup_repeat(h, run);
   run.start();
+  const uint64_t remap_boundary = place(commit_boundary(h, run));
+  if (remap_boundary < run.bench.boundaries()) fail("the remap boundary has already passed");
   if (!run.bench.wait_boundaries(remap_boundary, 2000000)) fail("stream stalled");
   h.step(64);
   run.bench.unmap(kChannel);
@@ -398,33 +461,31 @@ void remap_against_commit(Harness& h, uint64_t remap_boundary, const char* name,
 
 }  // namespace
 
-QH_TEST(solver_remap_at_commit, 3200000) {
-  const uint64_t first = commit_boundary(h);
-  remap_against_commit(h, first, "remap at the commit boundary");
+QH_TEST(solver_remap_at_commit, 1600000) {
+  remap_against_commit(h, "remap at the commit boundary", [](uint64_t first) { return first; });
 }
 
-QH_TEST(solver_remap_in_flight, 3200000) {
-  const uint64_t first = commit_boundary(h);
-  remap_against_commit(h, 1024 + (first - 1024) / 2, "remap while the solve is in flight");
+QH_TEST(solver_remap_in_flight, 1600000) {
+  remap_against_commit(h, "remap while the solve is in flight",
+                       [](uint64_t first) { return 1024 + (first - 1024) / 2; });
 }
 
 // at rank 4 the projector runs longer than a full-rate spectrum, so the boundary before the commit
 // boundary always falls inside it
-QH_TEST(solver_remap_projection, 3200000) {
+QH_TEST(solver_remap_projection, 1600000) {
   const Scenario four{"four", 1024, 1, 0, "full", 20};
-  const uint64_t first = commit_boundary(h, four);
-  remap_against_commit(h, first - 1, "remap while the projector runs", four);
+  remap_against_commit(h, "remap while the projector runs", [](uint64_t first) { return first - 1; }, four);
 }
 
 // a weight load to the nulled channel issued in the spectrum before the commit, while the projector holds it
-QH_TEST(solver_load_during_projection, 3200000) {
-  const uint64_t first = commit_boundary(h);
+QH_TEST(solver_load_during_projection, 1600000) {
   SolverRun run(h, kRepeat);
   setup_repeat(h, run);
   WeightSet reloaded = run.quiescent;
   for (unsigned b = 0; b < kBeams; ++b) reloaded.w[b] = run.quiescent.w[(b + 3) % kBeams];
   run.set_alternative(reloaded);
   run.start();
+  const uint64_t first = commit_boundary(h, run);
   if (!run.bench.wait_boundaries(first, 2000000)) fail("stream stalled");
   h.step(200);
   const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
@@ -488,31 +549,19 @@ std::optional<RequestBounds> watch_request(Harness& h, uint32_t stale, uint64_t 
   return std::nullopt;
 }
 
-// a first run without aborts finds how long after the window-end boundary the commit is requested
-RequestBounds request_delay(Harness& h, const Scenario& scenario) {
-  RequestBounds delay;
-  {
-    SolverRun run(h, scenario);
-    // The banks keep their contents through a reset, so this run moves every beam's shift by four to leave
-    // a shift word that the second run's projector will not write again.
-    run.quiescent.shift ^= 0x44444444u;
-    run.load_weights();
-    run.configure();
-    const uint32_t stale = h.axil.read(kIdleShift);
-    run.start();
-    if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
+// a first run without aborts, forked before the close, finds how long after the window-end boundary the
+// commit is requested
+RequestBounds request_delay(Harness& h, SolverRun& run, uint32_t stale) {
+  return run_forked<RequestBounds>(h, [&h, &run, stale] {
+    if (!run.bench.wait_boundaries(run.window_end + 1, 100000)) fail("stream stalled before the close");
     const uint64_t close = run.bench.boundary_cycle(run.window_end);
     const auto seen = watch_request(h, stale, close, 80000);
     if (!seen) fail("bank 1 shift word did not change after the close, so the commit request cannot be placed");
-    delay = {seen->after - close, seen->by - close};
+    const RequestBounds delay{seen->after - close, seen->by - close};
     h.log("first run: commit requested " + std::to_string(delay.after) + " to " + std::to_string(delay.by) +
           " cycles after the window-end boundary");
-  }
-  h.source.flush();
-  h.reset();
-  h.sink.check = true;
-  h.sink.delivered.clear();
-  return delay;
+    return delay;
+  });
 }
 
 // Every spectrum from two after the close to four before the probe is cut at channel 250. The second run
@@ -520,11 +569,19 @@ RequestBounds request_delay(Harness& h, const Scenario& scenario) {
 // aborted spectrum, from 32 cycles after its sos to 64 cycles before its aborting beat.
 void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
   const Scenario scenario{"inr25", 1024, 1, 0, "full", seed};
-  const RequestBounds delay = request_delay(h, scenario);
-
   SolverRun run(h, scenario);
+  run.load_weights();
+  run.configure();
+  const uint32_t stale = h.axil.read(kIdleShift);
+  run.start();
+
+  // the runs part a few spectra before the close, ahead of the held sos and the first aborted spectrum
+  if (!run.bench.wait_boundaries(run.window_end - 4, 1400000)) fail("stream stalled before the close");
+  const RequestBounds delay = request_delay(h, run, stale);
   const uint64_t first_abort = run.window_end + 2;
   const uint64_t last_abort = run.probe_first - 4;
+  if (run.bench.pushed() >= first_abort)
+    fail("spectrum " + std::to_string(first_abort) + " was queued before the fork");
   constexpr unsigned kAbortChannel = 250;
   for (uint64_t spectrum = first_abort; spectrum <= last_abort; ++spectrum) run.bench.aborts[spectrum] = {kind, kAbortChannel};
 
@@ -549,12 +606,8 @@ void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
     if (event.aborted) abort_cycle.emplace(run.bench.boundaries() - 1, h.cycle());
     accept(beat, event);
   };
-  run.load_weights();
-  run.configure();
 
-  const uint32_t stale = h.axil.read(kIdleShift);
-  run.start();
-  if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
+  if (!run.bench.wait_boundaries(run.window_end + 1, 100000)) fail("stream stalled before the close");
   const auto seen = watch_request(h, stale, run.bench.boundary_cycle(run.window_end), 80000);
   if (!seen) fail("bank 1 shift word did not change after the solve, so the commit request cannot be placed");
   run.finish();
@@ -606,6 +659,6 @@ void abort_while_pending(Harness& h, Abort kind, uint64_t seed) {
 
 }  // namespace
 
-QH_TEST(solver_abort_sos_pending, 3200000) { abort_while_pending(h, Abort::early_sos, 21); }
+QH_TEST(solver_abort_sos_pending, 1600000) { abort_while_pending(h, Abort::early_sos, 21); }
 
-QH_TEST(solver_abort_channel_pending, 3200000) { abort_while_pending(h, Abort::channel_error, 22); }
+QH_TEST(solver_abort_channel_pending, 1600000) { abort_while_pending(h, Abort::channel_error, 22); }
