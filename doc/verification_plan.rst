@@ -584,12 +584,16 @@ a check below names -40 dB, the suppression target is held on the
        snapshots, 32 solved closes, no overrun outcome, no ACM overrun, and no
        export skipped or truncated.
    * - review_collapse_rank
-     - Four columns, ``SOLVER_COLLAPSE`` 1 and alpha 4, first on the inr40
-       scenario in slot 0, then after a reset on the inr25 scenario in slot 1.
-       Each solve must give rank 1 in ``SLOT_RESULT`` and hold -40 dB, the
-       invariant and the look gain. The warm-start columns that were written
-       must be orthonormal, with exactly one on the interferer, and at 25 dB
-       all four must have been written.
+     - Four columns, ``SOLVER_COLLAPSE`` 1 and alpha 4, with the inr40
+       scenario in slot 0 on channel 77 and the inr25 scenario in slot 2 on
+       channel 180 in one stream. Slot 2 closes 64 spectra after slot 0, well
+       after the first commit, so both closes are solved and both commits
+       apply. Each solve must give rank 1 in ``SLOT_RESULT`` and hold -40 dB,
+       the invariant and the look gain. The warm-start columns that were
+       written must be orthonormal, with exactly one on the interferer, and at
+       25 dB all four must have been written. The two windows share one stream
+       of about 1.3 million cycles, and the test still reaches its checks and
+       cover points.
    * - review_late_close_or
      - Slot 0 on channel 140 carries slot 1's samples divided by 16 (2^-8 in
        power), slot 1 on channel 77 the inr25 scenario, and slot 1's closing

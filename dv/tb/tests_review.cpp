@@ -49,33 +49,33 @@ struct NullSetup {
   unsigned slot = 0;
   unsigned channel = 77;
   uint64_t window_end = 1024;   // first spectrum after the solved window
+  uint64_t probe_first = 0;     // window_end + kSettleSpectra when zero
   bool hold_target = false;
   SolverSettings solver;
 };
 
-// one nulled channel from a generated scenario, its outputs held from the close on
+// one nulled channel from a generated scenario, its outputs held from the close on. A second run built on
+// the first shares its stream and bench, so two slots can be solved in one pass.
 class NullRun {
  public:
-  NullRun(Harness& harness, const NullSetup& setup) : h(harness), bench(harness), setup_(setup) {
-    stem_ = harness.options().test + "_" + std::to_string(harness.seed()) + "_" + setup.scenario;
-    folder_ = scenario_dir();
-    const uint64_t extra = setup.window_end - 1024 + kSettleSpectra;
-    run_python("dv/scenarios/qh_scenarios.py",
-               setup.scenario + " --seed " + std::to_string(setup.seed * 1000 + harness.seed()) +
-                   " --nint 1024 --windows 1 --weights full --extra " + std::to_string(extra) + " --out " + folder_ +
-                   " --name " + stem_);
-    samples_.load(folder_ + "/" + stem_ + ".samples", 1);
-    probe_.load(folder_ + "/" + stem_ + ".probe", 1);
-    std::ifstream in(folder_ + "/" + stem_ + ".weights", std::ios::binary);
-    std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
-    if (bytes.size() != kWeightSetBytes) fail(stem_ + ".weights is not one weight set");
-    quiescent = WeightSet::from_host(bytes.data());
-    probe_first = setup.window_end + kSettleSpectra;
+  NullRun(Harness& harness, const NullSetup& setup)
+      : owned_bench_(std::make_unique<CovBench>(harness)), h(harness), bench(*owned_bench_), setup_(setup) {
+    generate();
     bench.sample = [this](uint64_t spectrum, unsigned channel) { return input(spectrum, channel); };
   }
 
+  NullRun(Harness& harness, const NullSetup& setup, NullRun& host) : h(harness), bench(host.bench), setup_(setup) {
+    generate();
+    if (probe_first != host.probe_first) fail("runs on one stream must share their probe spectra");
+  }
+
+ private:
+  // declared ahead of bench, which may refer to it
+  std::unique_ptr<CovBench> owned_bench_;
+
+ public:
   Harness& h;
-  CovBench bench;
+  CovBench& bench;
   WeightSet quiescent;
   uint64_t probe_first = 0;
   std::optional<WeightSet> projected;
@@ -124,6 +124,10 @@ class NullRun {
 
   void finish() {
     bench.finish();
+    read_result();
+  }
+
+  void read_result() {
     result = h.axil.read(QH_SLOT_RESULT(setup_.slot));
     h.log("SLOT_RESULT rank " + std::to_string(rank()) + " iterations " +
           std::to_string((result & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT) +
@@ -199,8 +203,12 @@ class NullRun {
     }
   }
 
-  void check_held_outputs() {
+  void add_projected_version() {
     if (projected) h.model.add_version(setup_.channel, *projected, setup_.window_end);
+  }
+
+  void check_held_outputs() {
+    add_projected_version();
     h.sink.check = true;
     h.checker.check_pending(h);
     h.log("output checker: " + std::to_string(h.checker.matched()) + " spectra bit-exact, " +
@@ -244,6 +252,23 @@ class NullRun {
   }
 
  private:
+  void generate() {
+    stem_ = h.options().test + "_" + std::to_string(h.seed()) + "_" + setup_.scenario;
+    folder_ = scenario_dir();
+    const uint64_t extra = setup_.window_end - 1024 + kSettleSpectra;
+    run_python("dv/scenarios/qh_scenarios.py",
+               setup_.scenario + " --seed " + std::to_string(setup_.seed * 1000 + h.seed()) +
+                   " --nint 1024 --windows 1 --weights full --extra " + std::to_string(extra) + " --out " + folder_ +
+                   " --name " + stem_);
+    samples_.load(folder_ + "/" + stem_ + ".samples", 1);
+    probe_.load(folder_ + "/" + stem_ + ".probe", 1);
+    std::ifstream in(folder_ + "/" + stem_ + ".weights", std::ios::binary);
+    std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+    if (bytes.size() != kWeightSetBytes) fail(stem_ + ".weights is not one weight set");
+    quiescent = WeightSet::from_host(bytes.data());
+    probe_first = setup_.probe_first ? setup_.probe_first : setup_.window_end + kSettleSpectra;
+  }
+
   NullSetup setup_;
   std::string stem_, folder_;
   SampleFile samples_, probe_;
@@ -433,18 +458,10 @@ unsigned check_warm_start(Harness& h, unsigned slot, bool all_kept) {
   return unsigned(written.size());
 }
 
-void collapse_run(Harness& h, const NullSetup& setup, bool all_kept) {
-  NullRun run(h, setup);
-  run.load_weights();
-  run.configure();
-  run.start();
-  run.finish();
-  run.check_records();
-  if (run.rank() != 1) fail("SLOT_RESULT rank " + std::to_string(run.rank()) + ", expected 1");
-  run.read_projected();
-  run.check_held_outputs();
+void check_collapse(Harness& h, NullRun& run, const NullSetup& setup, bool all_kept) {
+  if (run.rank() != 1)
+    fail("slot " + std::to_string(setup.slot) + " SLOT_RESULT rank " + std::to_string(run.rank()) + ", expected 1");
   run.evaluate(1);
-  expect_register(h, QH_CNT_COMMITS_APPLIED, 1, "CNT_COMMITS_APPLIED");
   const unsigned written = check_warm_start(h, setup.slot, all_kept);
   h.log(setup.scenario + ": " + std::to_string(written) + " of 4 columns kept in the last iteration");
 }
@@ -453,27 +470,46 @@ void collapse_run(Harness& h, const NullSetup& setup, bool all_kept) {
 
 // the smallest collapse fraction drops the basis columns in the first iteration. At 40 dB a noise
 // column can still collapse for lack of precision, since its leftover overlap with the interferer is
-// multiplied by about 3e5, so only the 25 dB run, which needs an overlap above about 3e-2 for that,
-// must keep all four columns.
-QH_TEST(review_collapse_rank, 2800000) {
+// multiplied by about 3e5, so only the 25 dB solve, which needs an overlap above about 3e-2 for that,
+// must keep all four columns. Slot 2 closes 64 spectra after slot 0, when the first solve has long
+// been committed, and starts from its own random warm-start words.
+QH_TEST(review_collapse_rank, 1700000) {
   NullSetup strong;
   strong.scenario = "inr40";
   strong.seed = 25;
   strong.hold_target = true;
   strong.solver.collapse = 1;
-  collapse_run(h, strong, false);
 
-  h.reset();
-  h.sink.check = true;
-  h.sink.delivered.clear();
-
-  // slot 1 starts from its own random warm-start words
   NullSetup moderate = strong;
   moderate.scenario = "inr25";
   moderate.seed = 26;
-  moderate.slot = 1;
-  moderate.window_end = 1024 + 32;
-  collapse_run(h, moderate, true);
+  moderate.slot = 2;
+  moderate.channel = 180;
+  moderate.window_end = 1024 + 64;
+  strong.probe_first = moderate.probe_first = moderate.window_end + kSettleSpectra;
+
+  NullRun run(h, strong);
+  NullRun second(h, moderate, run);
+  run.other_channels = [&second, &moderate](uint64_t spectrum, unsigned channel) {
+    return channel == moderate.channel ? second.scenario_input(spectrum) : Vector{};
+  };
+  run.load_weights();
+  h.ring.load(moderate.channel, second.quiescent);
+  require(h.ring.wait_drained(40000), "weight ring did not drain");
+  run.configure({{moderate.channel, moderate.slot}});
+  run.start();
+  run.finish();
+  second.read_result();
+  run.check_records();
+  expect_register(h, QH_CNT_OUTCOME_SOLVED, 2, "CNT_OUTCOME_SOLVED");
+
+  run.read_projected();
+  second.read_projected();
+  second.add_projected_version();
+  run.check_held_outputs();
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 2, "CNT_COMMITS_APPLIED");
+  check_collapse(h, run, strong, false);
+  check_collapse(h, second, moderate, true);
 }
 
 // slot 1 is 2^8 stronger in power than slot 0, and its closing spectrum is aborted, so its close is
