@@ -337,8 +337,18 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 1.2 to 3.2 million. A long test
+to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
 that misses a target is marked ``known-failure`` in its list.
+
+Where a test needs a window only to reach a close, it cuts the spectra it
+does not need after channel 0 by an early sos. The first and the last spectrum of each period are
+kept whole, so that every window starts and closes in its own spectrum, and
+so are the spectra over which a solve must finish before the next close. A
+spectrum cut after channel 0 takes four cycles instead of 1,024 and is not
+captured. The smaller sums of such a window leave one branch of ``qh_bfp``
+unreached in solver_rank_threshold, solver_remap_warm_start and
+solver_projection_saturation, and cov_exact_peak, solver_drops_pending,
+solver_full_weights and solver_abort_sos_pending reach it.
 
 .. list-table::
    :header-rows: 1
@@ -459,16 +469,16 @@ that misses a target is marked ``known-failure`` in its list.
      - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records
      - short
    * - solver_rank_threshold
-     - five slots 64 spectra apart at one beat a cycle, each window the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks
+     - five slots 64 spectra apart at one beat a cycle, each window carrying on the first and the last spectrum of every 32-spectrum period the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences over those 64 snapshots, and zero on its other spectra, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks. Before the first close the other spectra are cut after channel 0, and from it on every spectrum is whole to give each solve its time, about 470,000 cycles against 1.45 million with 1,024 snapshots a window. R is 1/16 of the 1,024-snapshot sum, a power of two that block floating point takes out, and every solve logs the same rank, iteration count, nearest-weight count and warm-start columns as with whole windows. The test makes the same checks and reaches the same cover points
      - short
    * - solver_stale_revert
-     - slot 0 with the stimulus of solver_rank_threshold, clip limit 0 and stale limit 1: the first window is solved and committed to bank 1, the second holds one clipped snapshot, so its close is clipped and reaches the stale limit. The output must run on the quiescent set, then on the read-back bank from the first commit, then on the quiescent set again from exactly the boundary after the second close, with USE_PROJECTED clear, ACTIVE_BANK still 1, FAIL_COUNT 1, STALE_SLOTS bit 0, the STALE interrupt, two exact records and the outcome counters as modelled
+     - slot 0 with the stimulus of solver_rank_threshold, clip limit 0 and stale limit 1: the first window is solved and committed to bank 1, the second holds one clipped snapshot, so its close is clipped and reaches the stale limit. The output must run on the quiescent set, then on the read-back bank from the first commit, then on the quiescent set again from exactly the boundary after the second close, with USE_PROJECTED clear, ACTIVE_BANK still 1, FAIL_COUNT 1, STALE_SLOTS bit 0, the STALE interrupt, two exact records and the outcome counters as modelled. The spectra are whole at every period edge, over the 64 after the first close and from eight before the second close on, and the others are cut after channel 0, about 220,000 cycles against 2.1 million, with the same checks and cover points reached
      - short
    * - solver_remap_warm_start
-     - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled
+     - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled. The spectra are whole at every period edge, from the first close to 20 spectra after the remap and from slot 0's third close on, and the others are cut after channel 0, about 350,000 cycles against 3.2 million. Each solve takes as many iterations as with whole windows, and the test reaches the same checks and cover points
      - short
    * - solver_projection_saturation
-     - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4
+     - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4. The window is cut as in solver_rank_threshold and the 60 spectra after the close are whole, about 140,000 cycles against 1.1 million, with the same ratio in every beam and the same cover points
      - short
    * - cov_export_timeout_due
      - 30 slots at the nominal rate. A probe pair finds from reads of CNT_EXPORT_SKIPPED whether a timeout is counted at its expiry or after its masked burst, and when the next close is counted. Thirteen pairs then step AW_TIMEOUT, or the release of awready, one cycle at a time across that estimate: the first slot of each pair sends one 16-beat burst with strobes off, the second nothing or, where the masked burst ended first, an exact record, and both cases must occur. The skip and done counters match the records, and the sequence numbers count the masked records too

@@ -157,14 +157,18 @@ QH_TEST(beam_full_scale_corners, 2000000) {
 
 namespace {
 
-// The nulled channel's snapshot in window position n is the sum over 32 directions k of
-// A_k W_k(n) u_k, where W_k is the Walsh sequence of index k + 1 over the 1,024 spectra of the
-// window and u_k a column of a 32-point Hadamard matrix with its rows scrambled. Both sets are
-// orthogonal, so R = 1024 sum of |A_k|^2 u_k u_k^H exactly, with eigenvalues 32768 |A_k|^2.
-// Directions 0 to 3 are the interferers, 225, 64, 16 and 4 times the noise eigenvalue. The
-// eigenvectors are kept off the input axes, because the solver's +-1 start vectors can give two
-// axis-aligned eigenvectors the same mixture, and eight iterations then do not separate them.
+// The window carries its stimulus on the first and the last spectrum of each 32-spectrum period,
+// which are kept whole, and every other spectrum of the period is cut after channel 0 or carries
+// zero on the nulled channel. Snapshot m of those 64 is the sum over 32 directions k of
+// A_k W_k(m) u_k, where W_k is the Walsh sequence of index k + 1 over the 64 snapshots and u_k a
+// column of a 32-point Hadamard matrix with its rows scrambled. Both sets are orthogonal, so
+// R = 64 sum of |A_k|^2 u_k u_k^H exactly, with eigenvalues 2048 |A_k|^2. Directions 0 to 3 are
+// the interferers, 225, 64, 16 and 4 times the noise eigenvalue. The eigenvectors are kept off
+// the input axes, because the solver's +-1 start vectors can give two axis-aligned eigenvectors
+// the same mixture, and eight iterations then do not separate them.
 constexpr unsigned kWalshNint = 1024;
+constexpr unsigned kWalshPeriod = 32;
+constexpr unsigned kWalshSnapshots = 2 * kWalshNint / kWalshPeriod;
 const int kAmplitude[4] = {30, 16, 8, 4};
 constexpr int kNoiseAmplitude = 2;
 
@@ -176,13 +180,19 @@ int direction_sign(unsigned input, unsigned direction) {
   return scramble * (__builtin_popcount(row & direction) % 2 ? -1 : 1);
 }
 
+bool period_edge(uint64_t spectrum) {
+  return spectrum % kWalshPeriod == 0 || spectrum % kWalshPeriod == kWalshPeriod - 1;
+}
+
 Vector walsh_vector(uint64_t position) {
   const unsigned n = unsigned(position % kWalshNint);
+  if (!period_edge(n)) return Vector{};
+  const unsigned m = 2 * (n / kWalshPeriod) + (n % kWalshPeriod != 0);
   Vector x;
   for (unsigned i = 0; i < kInputs; ++i) {
     int re = 0, im = 0;
     for (unsigned k = 0; k < kInputs; ++k) {
-      const int term = (__builtin_popcount((k + 1) & n) % 2 ? -1 : 1) * amplitude_of(k) * direction_sign(i, k);
+      const int term = (__builtin_popcount((k + 1) & m) % 2 ? -1 : 1) * amplitude_of(k) * direction_sign(i, k);
       // a quarter turn per direction, which R does not see
       switch (k % 4) {
         case 0: re += term; break;
@@ -196,6 +206,16 @@ Vector walsh_vector(uint64_t position) {
   return x;
 }
 
+// outside the windows that are solved, every spectrum carries its period's first snapshot, so
+// that the output tells the weight sets apart
+Vector walsh_held(uint64_t position) { return walsh_vector(position - position % kWalshPeriod); }
+
+// spectra that are not at a period edge and not kept whole are cut after channel 0
+void cut_spectra(CovBench& bench, uint64_t spectra, const std::function<bool(uint64_t)>& whole) {
+  for (uint64_t s = 0; s < spectra; ++s)
+    if (!period_edge(s) && !whole(s)) bench.aborts[s] = {Abort::early_sos, 1};
+}
+
 struct RankCase {
   unsigned slot;
   unsigned columns;
@@ -205,7 +225,7 @@ struct RankCase {
 };
 
 double eigenvalue(unsigned direction) {
-  return 32.0 * kWalshNint * amplitude_of(direction) * amplitude_of(direction);
+  return 32.0 * kWalshSnapshots * amplitude_of(direction) * amplitude_of(direction);
 }
 
 // the rank rule on the exact eigenvalues
@@ -291,7 +311,7 @@ void program_solver(Harness& h, const RankCase& setting) {
 // Five slots, 64 spectra apart, each solved under its own columns, iteration limit, tolerance and
 // alpha. The exact eigenvalues give the rank and the kept mask, the exact eigenvectors the
 // projection and the warm start.
-QH_TEST(solver_rank_threshold, 2400000) {
+QH_TEST(solver_rank_threshold, 1000000) {
   const std::vector<RankCase> cases = {
       {0, 4, 8, 0, 896},       // alpha 3.5, rank 4
       {2, 4, 10, 0, 2560},     // alpha 10, rank 3
@@ -314,7 +334,9 @@ QH_TEST(solver_rank_threshold, 2400000) {
   bench.sample = [slot_of](uint64_t spectrum, unsigned channel) {
     auto found = slot_of.find(channel);
     if (found == slot_of.end()) return Vector{};
-    return walsh_vector(spectrum + kWalshNint - found->second * kWalshNint / 32);
+    const uint64_t start = found->second * kWalshNint / 32;
+    const uint64_t position = spectrum + kWalshNint - start;
+    return spectrum < start + kWalshNint ? walsh_vector(position) : walsh_held(position);
   };
 
   uint32_t mapped = 0;
@@ -326,7 +348,9 @@ QH_TEST(solver_rank_threshold, 2400000) {
   bench.commit_table();
   bench.enable(true);
   h.sink.check = false;
+  // whole spectra from the first close on, which give each solve and its checks their time
   const uint64_t spectra = kWalshNint + 8 * 32 + 130;
+  cut_spectra(bench, spectra, [](uint64_t spectrum) { return spectrum >= kWalshNint; });
   bench.start(SourceRate::full, spectra);
 
   for (size_t n = 0; n < cases.size(); ++n) {
@@ -379,7 +403,7 @@ QH_TEST(solver_rank_threshold, 2400000) {
       for (int j = i; j < 32; ++j) {
         int64_t want = 0;
         for (unsigned k = 0; k < kInputs; ++k)
-          want += int64_t(kWalshNint) * amplitude_of(k) * amplitude_of(k) * direction_sign(i, k) * direction_sign(j, k);
+          want += int64_t(kWalshSnapshots) * amplitude_of(k) * amplitude_of(k) * direction_sign(i, k) * direction_sign(j, k);
         const qh_model::Entry& entry = close.sums[qh_model::tri_index(i, j)];
         if (entry.re != want || entry.im != 0)
           fail("stimulus: slot " + num(close.slot) + " entry (" + num(i) + ", " + num(j) + ") is not " + num(want));
@@ -649,12 +673,12 @@ QH_TEST(cov_full_scale_16384, 18500000) {
 // Slot 0's first window is solved and committed. Its second window holds one clipped snapshot under
 // a clip limit of 0 and a stale limit of 1, so its close reverts the slot, and the channel must be
 // back on its quiescent weights from the boundary after that close.
-QH_TEST(solver_stale_revert, 2800000) {
+QH_TEST(solver_stale_revert, 500000) {
   constexpr unsigned kSlot = 0;
   const RankCase setting{kSlot, 4, 8, 0, 896};
   const unsigned channel = rank_channel(kSlot);
   const uint64_t first_close = kWalshNint, second_close = 2 * kWalshNint;
-  const uint64_t clipped_spectrum = kWalshNint + 300;
+  const uint64_t clipped_spectrum = kWalshNint + 10 * kWalshPeriod;
   CovBench bench(h);
   const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
   h.ring.setup(kRingBase, 16, kWeightBase);
@@ -662,12 +686,16 @@ QH_TEST(solver_stale_revert, 2800000) {
   h.ring.load(channel, quiescent);
   require(h.ring.wait_drained(40000), "weight ring did not drain");
 
-  bench.sample = [channel, clipped_spectrum](uint64_t spectrum, unsigned at) {
+  bench.sample = [channel, first_close, clipped_spectrum](uint64_t spectrum, unsigned at) {
     if (at != channel) return Vector{};
-    Vector x = walsh_vector(spectrum);
+    Vector x = spectrum < first_close ? walsh_vector(spectrum) : walsh_held(spectrum);
     if (spectrum == clipped_spectrum) x[7].im = -128;
     return x;
   };
+  // whole spectra over the first commit and over the revert
+  cut_spectra(bench, second_close + 8, [first_close, second_close](uint64_t spectrum) {
+    return (spectrum >= first_close && spectrum < first_close + 2 * kWalshPeriod) || spectrum + 8 >= second_close;
+  });
   program_solver(h, setting);
   h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
   bench.clip_limit(0);
@@ -691,6 +719,7 @@ QH_TEST(solver_stale_revert, 2800000) {
   uint32_t status = h.axil.read(QH_SLOT_STATUS(kSlot));
   if (!(status & QH_SLOT_STATUS_USE_PROJECTED_MASK) || !(status & QH_SLOT_STATUS_ACTIVE_BANK_MASK))
     fail("slot not on projected bank 1 after the first commit");
+  if (bench.boundaries() >= second_close) fail("checks of the first solve ran into the second close");
 
   // second window: clipped, stale, quiescent from the next boundary
   const unsigned reverted_version = h.model.add_version(channel, quiescent, second_close + 1);
@@ -727,7 +756,7 @@ QH_TEST(solver_stale_revert, 2800000) {
 // and must take fewer. Slot 0 is moved to another channel with the same stimulus in its second
 // window, which clears its warm start, so its next solve must take exactly as many as its first.
 // The channels are never loaded, so every commit returns them to quiescent weights.
-QH_TEST(solver_remap_warm_start, 4000000) {
+QH_TEST(solver_remap_warm_start, 700000) {
   const RankCase setting{0, 4, 30, 1024, 896};
   constexpr unsigned kFirst = 71, kMoved = 72, kOther = 73;
   constexpr uint64_t kRemapBoundary = kWalshNint + 76;
@@ -744,6 +773,10 @@ QH_TEST(solver_remap_warm_start, 4000000) {
   bench.map(kOther, 1);
   bench.commit_table();
   bench.enable(true);
+  // whole spectra where a solve must end before the other slot's close, and over the remap
+  cut_spectra(bench, 3 * kWalshNint + 40, [](uint64_t spectrum) {
+    return (spectrum >= kWalshNint && spectrum < kRemapBoundary + 20) || spectrum >= 3 * kWalshNint;
+  });
   bench.start(SourceRate::full, 3 * kWalshNint + 40);
 
   auto solve = [&](unsigned count, unsigned slot, uint64_t close, const std::string& name) {
@@ -787,7 +820,7 @@ QH_TEST(solver_remap_warm_start, 4000000) {
 // lowers to 0. Beams 0 to 3 have a shift of 0, which cannot go lower, so their flipped input
 // saturates. The invariant ||Q^H w'|| < 2^-10 ||w|| is held on every beam against the exact
 // subspace of directions 0 to 3.
-QH_TEST(solver_projection_saturation, 1600000) {
+QH_TEST(solver_projection_saturation, 300000) {
   const RankCase setting{0, 4, 8, 0, 896};
   const unsigned channel = rank_channel(0);
   const uint64_t close = kWalshNint;
@@ -803,7 +836,11 @@ QH_TEST(solver_projection_saturation, 1600000) {
   h.ring.enable(true);
   h.ring.load(channel, quiescent);
   require(h.ring.wait_drained(40000), "weight ring did not drain");
-  bench.sample = [channel](uint64_t spectrum, unsigned at) { return at == channel ? walsh_vector(spectrum) : Vector{}; };
+  bench.sample = [channel, close](uint64_t spectrum, unsigned at) {
+    if (at != channel) return Vector{};
+    return spectrum < close ? walsh_vector(spectrum) : walsh_held(spectrum);
+  };
+  cut_spectra(bench, close + 60, [close](uint64_t spectrum) { return spectrum >= close; });
   program_solver(h, setting);
   bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
   bench.export_setup(kExportBase, 1u, 1);
