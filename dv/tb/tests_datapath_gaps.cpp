@@ -432,10 +432,10 @@ unsigned stagger_channel(unsigned slot) { return 8 + 7 * slot; }
 
 }  // namespace
 
-// N_int 16384 with every spectrum aborted after four channels except those that carry a window's
-// start or last spectrum, so the 32 closes of the longest window come within about 700,000 cycles.
-// A mapped slot's window then holds 64 snapshots.
-QH_TEST(cov_stagger_16384, 2500000) {
+// N_int 16384 with every spectrum aborted after channel 0 except those that carry a window's start
+// or last spectrum, so the 32 closes of the longest window come within about 300,000 cycles. A
+// mapped slot's window then holds 64 snapshots.
+QH_TEST(cov_stagger_16384, 600000) {
   constexpr unsigned kNint = 16384, kPeriod = kNint / 32;
   const std::vector<unsigned> mapped = {0, 9, 21, 31};
   const uint64_t spectra = 31 * kPeriod + kNint + 2;
@@ -447,7 +447,7 @@ QH_TEST(cov_stagger_16384, 2500000) {
     return channels.count(channel) ? random_vector(rng, 100) : Vector{};
   };
   for (uint64_t s = 0; s + 2 < spectra; ++s)
-    if (s % kPeriod != kPeriod - 1 && s % kPeriod != 0) bench.aborts[s] = {Abort::early_sos, 4};
+    if (s % kPeriod != kPeriod - 1 && s % kPeriod != 0) bench.aborts[s] = {Abort::early_sos, 1};
 
   bench.write_nint(kNint);
   bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
