@@ -140,7 +140,7 @@ Tests
      - six weight sets whose words carry random bits in 15:12 and 31:28 and whose shift word has a random upper half, loaded through the ring: quiescent and shift window words as the 12-bit fields and the low shift word give them, beams bit-exact on the clean sets
      - spectra checked, 4
    * - weight_reload_nulled
-     - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel
+     - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel. Up to spectrum 1,000 only the first and the last spectrum of each 32-spectrum period are whole and the others end after channel 0, and ready is held low from the close until the commit applies, so the run takes about 200,000 cycles instead of 1.15 million and the commit meets a refused spectrum in every seed. It makes the same checks and reaches ``c_drop_commit_pending`` as before
      - spectra on the bank after the reload, 25
    * - slot_table_boundary
      - a commit in mid spectrum leaves the active table, generation and PENDING unchanged until the next sos, which applies it once; a move of one channel and a new channel remap both slots at one boundary

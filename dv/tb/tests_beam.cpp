@@ -817,7 +817,7 @@ QH_TEST(ring_read_error, 2000000) {
 // A nulled channel reloaded with weights four times larger and shifts two steps larger keeps
 // running on its projected bank and bank shift until its next commit, so its beams are
 // unchanged in gain.
-QH_TEST(weight_reload_nulled, 4000000) {
+QH_TEST(weight_reload_nulled, 400000) {
   constexpr unsigned kChannel = 17, kSlot = 0;
   start_ring(h);
   load_channels(h, all_channels(), 256, 4, 4);
@@ -846,20 +846,32 @@ QH_TEST(weight_reload_nulled, 4000000) {
     }
     return s;
   };
+  // Up to spectrum 1000 only the first and the last spectrum of each 32-spectrum period are whole,
+  // so that every window starts and closes in its own spectrum, and the others end after channel 0.
+  constexpr uint64_t kCutUntil = 1000;
+  uint64_t pushed = 0;
   h.source.set_rate(SourceRate::full);
   h.source.set_feeder([&](StreamSource& source) {
-    source.push_spectrum(spectrum());
+    const uint64_t index = pushed++;
+    if (index < kCutUntil && index % 32 != 0 && index % 32 != 31) source.push(partial(spectrum(), kBeatsPerChannel));
+    else source.push_spectrum(spectrum());
     return true;
   });
 
   // the first close of slot 0 falls at the end of its first window, and its commit meets
   // whole-spectrum drops
-  h.step(1000 * 1024);
+  require(h.wait([&] { return h.model.spectra_started > kCutUntil; }, 400000), "input stalled before spectrum 1000");
   h.sink.check = false;
   h.sink.set_bursts(0.7, 2500);
+
+  // Ready is held low from the close until the commit applies, because a burst alone meets the
+  // commit request with a refused spectrum in some seeds only.
+  require(h.wait([&] { return h.model.spectra_started > 1024; }, 100000), "input stalled before the close");
+  h.sink.stall(true);
   require(h.wait([&] { return bool(h.axil.read(QH_SLOT_STATUS(kSlot)) & QH_SLOT_STATUS_USE_PROJECTED_MASK); },
                  200 * 1024),
           "slot 0 did not commit projected weights");
+  h.sink.stall(false);
 
   // both banks as candidates, whichever is active
   unsigned first_bank = unsigned(h.model.versions(kChannel).size());
