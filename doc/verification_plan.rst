@@ -341,7 +341,8 @@ to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
 that misses a target is marked ``known-failure`` in its list.
 
 Where a test needs a window only to reach a close, it cuts the spectra it
-does not need after channel 0 by an early sos. The first and the last spectrum of each period are
+does not need after channel 0 (or later, where a register poll needs the
+time) by an early sos. The first and the last spectrum of each period are
 kept whole, so that every window starts and closes in its own spectrum, and
 so are the spectra over which a solve must finish before the next close. A
 spectrum cut after channel 0 takes four cycles instead of 1,024 and is not
@@ -1149,11 +1150,11 @@ is accepted and ready is not held low.
    * - stress_remap_during_solve
      - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged.
    * - export_base_rewrite
-     - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records.
+     - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records. The 1,000 spectra before the closes are cut after channel 15, which leaves the overrun poll its time, except the first and the last of each 32-spectrum period, so the run takes about 830,000 cycles instead of 1.7 million with the same checks and cover points reached.
    * - stats_base_rewrite
      - A statistics record at every boundary for 160 spectra with the same stalls, and ``STATS_BASE`` rewritten to random 4 KB aligned bases at the same points. Placement as in export_base_rewrite, in bursts of 16 beats, and every record against the statistics model.
    * - export_base_alignment
-     - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else.
+     - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else. The spectra from 48 to 1,015 are cut after channel 0 except the first and the last of each 32-spectrum period, so the run takes about 170,000 cycles instead of 1.1 million with the same checks and cover points reached.
 
 Mutation testing
 ----------------

@@ -411,6 +411,14 @@ void cov_counters(CovBench& bench, const RecordSummary& summary) {
   expect_register(h, QH_CNT_WRITE_ERRORS, 0, "CNT_WRITE_ERRORS");
 }
 
+// Cuts each spectrum below the given one after the given number of channels, except the first and
+// the last of every 32-spectrum period and those kept whole, so that every window starts and closes in
+// its own spectrum at N_int 1024.
+void cut_spectra(CovBench& bench, uint64_t below, unsigned channels, const std::function<bool(uint64_t)>& whole) {
+  for (uint64_t s = 0; s < below; ++s)
+    if (s % 32 != 0 && s % 32 != 31 && !whole(s)) bench.aborts[s] = {Abort::early_sos, channels};
+}
+
 void require_moments(const PlacementWatch& watch, std::initializer_list<Moment> wanted) {
   for (Moment moment : wanted)
     if (!watch.moments[unsigned(moment)])
@@ -433,7 +441,7 @@ void plain_stream(Harness& h, CovBench& bench) {
 }  // namespace
 
 // EXPORT_BASE rewritten while covariance records are on the bus: each record at the base it started with
-QH_TEST(export_base_rewrite, 3000000) {
+QH_TEST(export_base_rewrite, 1700000) {
   constexpr unsigned kClosing = 20;
   CovBench bench(h);
   cov_setup(bench, 83, kClosing);
@@ -442,6 +450,9 @@ QH_TEST(export_base_rewrite, 3000000) {
   PlacementWatch watch(h, {{&kCovariance, kExportBase}});
   h.memory.set_stalls({0, 0.1, 0.2, 0, 0.3});
 
+  // The spectra before the closes are cut after 16 channels, which leaves the overrun poll its
+  // time, and from the closes on every spectrum is whole, so that each solve ends before the next close.
+  cut_spectra(bench, 1000, 16, [](uint64_t) { return false; });
   bench.start(SourceRate::full, 1024 + 32 * kClosing + 4, true);
   if (!bench.wait_boundaries(1000, 1400000)) fail("stream stalled before the first close");
   watch.rewriting = 0;
@@ -491,7 +502,7 @@ QH_TEST(stats_base_rewrite, 900000) {
 }
 
 // low bits written to both bases read back as zero and move no record
-QH_TEST(export_base_alignment, 1600000) {
+QH_TEST(export_base_alignment, 350000) {
   const uint64_t export_base = (0x40ull + h.rng()() % 0x80) << 32 | (uint32_t(h.rng()()) | 0x1000u);
   const uint64_t stats_base = (0x40ull + h.rng()() % 0x80) << 32 | (uint32_t(h.rng()()) | 0x800u);
   const uint64_t export_aligned = export_base & ~uint64_t(8191), stats_aligned = stats_base & ~uint64_t(4095);
@@ -518,9 +529,11 @@ QH_TEST(export_base_alignment, 1600000) {
   }
   if (!wrong.empty()) fail("base read back with low bits:" + wrong);
 
-  // statistics records in the first spectra, covariance records of slots 0 and 1 after the first window
+  // statistics records in the first spectra, covariance records of slots 0 and 1 after the first
+  // window, and the spectra between them cut after channel 0
   bench.enable(true);
   PlacementWatch watch(h, {{&kCovariance, export_aligned}, {&kStatistics, stats_aligned}});
+  cut_spectra(bench, 1024, 1, [](uint64_t spectrum) { return spectrum < 48 || spectrum >= 1016; });
   bench.start(SourceRate::full, 1024 + 32 + 4);
   if (!bench.wait_boundaries(4, 20000)) fail("stream did not start");
   h.step(300);
