@@ -140,7 +140,7 @@ Tests
      - six weight sets whose words carry random bits in 15:12 and 31:28 and whose shift word has a random upper half, loaded through the ring: quiescent and shift window words as the 12-bit fields and the low shift word give them, beams bit-exact on the clean sets
      - spectra checked, 4
    * - weight_reload_nulled
-     - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel
+     - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel. Up to spectrum 1,000 only the first and the last spectrum of each 32-spectrum period are whole and the others end after channel 0, and ready is held low from the close until the commit applies, so the run takes about 200,000 cycles instead of 1.15 million and the commit meets a refused spectrum in every seed. It makes the same checks and reaches ``c_drop_commit_pending`` as before
      - spectra on the bank after the reload, 25
    * - slot_table_boundary
      - a commit in mid spectrum leaves the active table, generation and PENDING unchanged until the next sos, which applies it once; a move of one channel and a new channel remap both slots at one boundary
@@ -345,8 +345,19 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 1.2 to 3.2 million. A long test
+to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
 that misses a target is marked ``known-failure`` in its list.
+
+Where a test needs a window only to reach a close, it cuts the spectra it
+does not need after channel 0 (or later, where a register poll needs the
+time) by an early sos. The first and the last spectrum of each period are
+kept whole, so that every window starts and closes in its own spectrum, and
+so are the spectra over which a solve must finish before the next close. A
+spectrum cut after channel 0 takes four cycles instead of 1,024 and is not
+captured. The smaller sums of such a window leave one branch of ``qh_bfp``
+unreached in solver_rank_threshold, solver_remap_warm_start and
+solver_projection_saturation, and cov_exact_peak, solver_drops_pending,
+solver_full_weights and solver_abort_sos_pending reach it.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +373,7 @@ that misses a target is marked ``known-failure`` in its list.
      - the same with N_int 1056 (P = 33)
      - long
    * - cov_stagger_16384
-     - N_int 16384 (P = 512), the largest window, at one beat a cycle, four slots mapped and all 32 exported. Every spectrum is cut after channel 3 by an early sos except those whose number is 0 or 511 modulo 512, so the 32,258 spectra of the schedule take about 650,000 cycles: records in slot order, each in the spectrum after its window, all complete and exact, 64 snapshots in each mapped window and none in the others, outcome and export counters, no ACM overrun, framing counters and every aborted spectrum on the output
+     - N_int 16384 (P = 512), the largest window, at one beat a cycle, four slots mapped and all 32 exported. Every spectrum is cut after channel 0 by an early sos except those whose number is 0 or 511 modulo 512, so the 32,258 spectra of the schedule take about 270,000 cycles: records in slot order, each in the spectrum after its window, all complete and exact, 64 snapshots in each mapped window and none in the others, outcome and export counters, no ACM overrun, framing counters and every aborted spectrum on the output. The earlier cut after channel 3 made the same checks in about 650,000 cycles. Its commit requests fell in cut spectra and met ``c_abort_sos_commit_pending``, and they now fall in whole spectra, so that point is left to solver_abort_sos_pending
      - short
    * - cov_full_scale_16384
      - N_int 16384 with every input of slot 0's channel held at a full-scale corner for the whole window, so that R = 16384 x x^H reaches -534,773,760 and +536,870,912 and every snapshot is clipped: the record exact, the model's window equal to the direct sum, SLOT_RESULT rank 1 with kept mask 1, projected bank 1 within one step of w - x (x^H w) / |x|^2 requantized, ||Q^H w'|| / ||w|| with Q = x / |x| measured from the read-back bank against 2^-10, and the output on that bank from the commit. About 16.8 million cycles
@@ -467,16 +478,16 @@ that misses a target is marked ``known-failure`` in its list.
      - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records
      - short
    * - solver_rank_threshold
-     - five slots 64 spectra apart at one beat a cycle, each window the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks
+     - five slots 64 spectra apart at one beat a cycle, each window carrying on the first and the last spectrum of every 32-spectrum period the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences over those 64 snapshots, and zero on its other spectra, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks. Before the first close the other spectra are cut after channel 0, and from it on every spectrum is whole to give each solve its time, about 470,000 cycles against 1.45 million with 1,024 snapshots a window. R is 1/16 of the 1,024-snapshot sum, a power of two that block floating point takes out, and every solve logs the same rank, iteration count, nearest-weight count and warm-start columns as with whole windows. The test makes the same checks and reaches the same cover points
      - short
    * - solver_stale_revert
-     - slot 0 with the stimulus of solver_rank_threshold, clip limit 0 and stale limit 1: the first window is solved and committed to bank 1, the second holds one clipped snapshot, so its close is clipped and reaches the stale limit. The output must run on the quiescent set, then on the read-back bank from the first commit, then on the quiescent set again from exactly the boundary after the second close, with USE_PROJECTED clear, ACTIVE_BANK still 1, FAIL_COUNT 1, STALE_SLOTS bit 0, the STALE interrupt, two exact records and the outcome counters as modelled
+     - slot 0 with the stimulus of solver_rank_threshold, clip limit 0 and stale limit 1: the first window is solved and committed to bank 1, the second holds one clipped snapshot, so its close is clipped and reaches the stale limit. The output must run on the quiescent set, then on the read-back bank from the first commit, then on the quiescent set again from exactly the boundary after the second close, with USE_PROJECTED clear, ACTIVE_BANK still 1, FAIL_COUNT 1, STALE_SLOTS bit 0, the STALE interrupt, two exact records and the outcome counters as modelled. The spectra are whole at every period edge, over the 64 after the first close and from eight before the second close on, and the others are cut after channel 0, about 220,000 cycles against 2.1 million, with the same checks and cover points reached
      - short
    * - solver_remap_warm_start
-     - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled
+     - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled. The spectra are whole at every period edge, from the first close to 20 spectra after the remap and from slot 0's third close on, and the others are cut after channel 0, about 350,000 cycles against 3.2 million. Each solve takes as many iterations as with whole windows, and the test reaches the same checks and cover points
      - short
    * - solver_projection_saturation
-     - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4
+     - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4. The window is cut as in solver_rank_threshold and the 60 spectra after the close are whole, about 140,000 cycles against 1.1 million, with the same ratio in every beam and the same cover points
      - short
    * - cov_export_timeout_due
      - 30 slots at the nominal rate. A probe pair finds from reads of CNT_EXPORT_SKIPPED whether a timeout is counted at its expiry or after its masked burst, and when the next close is counted. Thirteen pairs then step AW_TIMEOUT, or the release of awready, one cycle at a time across that estimate: the first slot of each pair sends one 16-beat burst with strobes off, the second nothing or, where the masked burst ended first, an exact record, and both cases must occur. The skip and done counters match the records, and the sequence numbers count the masked records too
@@ -1151,11 +1162,11 @@ is accepted and ready is not held low.
    * - stress_remap_during_solve
      - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged.
    * - export_base_rewrite
-     - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records.
+     - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records. The 1,000 spectra before the closes are cut after channel 15, which leaves the overrun poll its time, except the first and the last of each 32-spectrum period, so the run takes about 830,000 cycles instead of 1.7 million with the same checks and cover points reached.
    * - stats_base_rewrite
      - A statistics record at every boundary for 160 spectra with the same stalls, and ``STATS_BASE`` rewritten to random 4 KB aligned bases at the same points. Placement as in export_base_rewrite, in bursts of 16 beats, and every record against the statistics model.
    * - export_base_alignment
-     - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else.
+     - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else. The spectra from 48 to 1,015 are cut after channel 0 except the first and the last of each 32-spectrum period, so the run takes about 170,000 cycles instead of 1.1 million with the same checks and cover points reached.
 
 Mutation testing
 ----------------
