@@ -431,7 +431,7 @@ that misses a target is marked ``known-failure`` in its list.
      - three dead inputs
      - short
    * - solver_latency
-     - four interferers at the nominal rate, rank 4 and 8 iterations required, close to first spectrum on new weights measured against 40,000 cycles
+     - four interferers at the nominal rate, rank 4 and 8 iterations required, close to first spectrum on new weights measured against 40,000 cycles. The window runs at one beat a cycle up to spectrum 1,000 and at the nominal rate from there on, so the close and the 24 spectra before it are at the nominal rate. It simulates about 1.3 million cycles and still reaches its checks, its measured latency and its cover points
      - short
    * - solver_zero_then_interferer
      - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1

@@ -289,13 +289,15 @@ QH_TEST(solver_small_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 
 QH_TEST(solver_onset, 1500000) { null_one(h, Scenario{"onset", 1024, 1, 0, "full", 9}); }
 QH_TEST(solver_dead_elements, 1500000) { null_one(h, Scenario{"dead", 1024, 1, 0, "full", 10}); }
 
-// rank 4 at eight iterations at the nominal rate, close to the first spectrum on new weights
-QH_TEST(solver_latency, 2500000) {
-  Scenario scenario{"four", 1024, 1, 0, "full", 11};
-  scenario.rate = SourceRate::nominal_regular;
+// rank 4 at eight iterations at the nominal rate, close to the first spectrum on new weights. The
+// window runs at one beat a cycle up to spectrum 1,000, which leaves the close and the 24 spectra
+// before it at the nominal rate.
+QH_TEST(solver_latency, 1700000) {
+  const Scenario scenario{"four", 1024, 1, 0, "full", 11};
   SolverConfig config;
   config.tolerance = 0.0;
   SolverRun run(h, scenario, config);
+  run.bench.rate_at[1000] = SourceRate::nominal_regular;
   run.load_weights();
   run.configure();
   run.start();
