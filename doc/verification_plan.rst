@@ -976,8 +976,14 @@ They were run alone on the coverage build, all passing, and every point named
 for them below was hit in that run. The two abort tests were also run with
 seeds 2 to 8 and close_outcome_pairs with seeds 2 to 4, each hitting the same
 points. The abort tests have since been changed to place the commit request
-by seed and have not been run on the coverage build again. The full
-``make coverage`` has not been repeated with them. A point without a test
+by seed. Later the first runs of the abort, remap and load tests were forked,
+review_collapse_rank was put on one stream and solver_latency was moved to one
+beat a cycle up to spectrum 1,000. These eight tests were run alone on the
+coverage build with seed 1 before and after that change. After it each hit
+every user, line and branch point it hit before, with one exception. The new
+inr25 window of review_collapse_rank no longer reaches one case line of
+``qh_rsqrt_seed.sv`` (line 27), which review_late_close_or still reaches. The
+full ``make coverage`` has not been repeated with them. A point without a test
 would be listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``, and
 none is.
 
