@@ -342,6 +342,47 @@ different regions of the same clock edge.
        ``stats_done_ends`` check the start and end of a statistics record.
        The harness's own record tracking has no counterpart.
 
+Mutation runs
+-------------
+
+The mutation table and its verdict rules are given in the verification plan
+(section Mutation testing). ``make mutants`` runs every row of the table, and
+``make mutants-ci`` the rows of the units listed in ``dv/mutants/ci_units``.
+Each bench is first built once without a fault under ``build/mutants``, and
+the tests that the rows name must pass on it before the mutants of that bench
+start. The top-level tests share one ``qh_top`` build. Each mutant then gets
+its own copy of the RTL and the bench, and its own build.
+
+A fault usually changes one or two of the C++ files that Verilator writes, so
+the builds compile through ccache, with the cache in ``build/mutants/ccache``
+and the paths below ``build/mutants`` taken as relative. Verilator is run
+with ``--output-groups 0``, because by default it concatenates its files into
+one per build job, and with one job that file holds nearly the whole model.
+The generated code is the same either way. A fault that changes the model
+header (m01, m20 and m25 in the table) compiles the whole model again. Without ccache the script says so and
+compiles every build in full. The cache starts empty in each CI run, so the
+baselines are always compiled in full there.
+
+Every mutation build, the baselines included, compiles the model at ``-O1``.
+``make test`` uses ``-O2`` for ``qh_top`` and the solver bench, and ``-Os``
+for the other unit benches. At ``-O1`` the C++ that Verilator writes for
+``qh_top`` and the solver bench compiles in 30 to 40% less time than at
+``-O2``, and the longest test of the table (``cov_export_timeout_due``) ran
+about 7% slower.
+
+The script prints the wall time and the CPU time (user and system) of every
+baseline and mutant, split into Verilator, C++ compile and run. One run of
+``make mutants-ci JOBS=3`` on the 30 rows, on the shared 8-core machine, took
+608 s and 1,512 s of CPU time, with 29 mutants killed and 1 waived. The
+builds and test runs took 1,507 s of it, as below.
+
+=========== ========= =========== ====== ======
+part        Verilator C++ compile run    total
+=========== ========= =========== ====== ======
+baselines   27 s      638 s       119 s  783 s
+mutants     110 s     496 s       118 s  724 s
+=========== ========= =========== ====== ======
+
 Not covered
 -----------
 
