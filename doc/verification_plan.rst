@@ -337,8 +337,9 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 1.2 to 3.2 million. A long test
-that misses a target is marked ``known-failure`` in its list.
+to 6 million cycles. The others take about 1.2 to 3.2 million, except those
+whose entries say that most spectra are cut, which take far fewer. A long
+test that misses a target is marked ``known-failure`` in its list.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +379,7 @@ that misses a target is marked ``known-failure`` in its list.
      - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete
      - short
    * - export_period_two
-     - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters
+     - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters. Whole spectra are the ones that carry a close, every 64th before the first close and the 40 after each close of a mapped slot, which outlast its solve. The others are cut after channel 0, and every sos waits 64 cycles. The run reaches the same checks and cover points as the run on whole spectra
      - short
    * - export_period_restart
      - every slot unmapped and every spectrum cut after channel 0 except the ones that carry a close, seven rounds of closes with ``EXPORT_PERIOD`` 2 written again with the same value and later 3, ``EXPORT_ENABLE`` bits cleared, set from clear and rewritten while set, and ``awready`` held past ``AW_TIMEOUT`` over one due close, so that the next due close finds the write side busy. Exactly the closes that the count rule makes due are exported (the timed-out one as a masked header alone), the records are exact and numbered in order with the timed-out record using a number, and ``CNT_EXPORT_DONE`` and ``CNT_EXPORT_SKIPPED`` are as predicted. Then an ``EXPORT_ENABLE`` rise at period 1 and an ``EXPORT_PERIOD`` write from 1 to 2 are each swept cycle by cycle across one close. Each must reach the close up to one offset from the hand-over boundary and not after it, the two offsets must agree, and the change must fall between the hand-over boundary and the header address
@@ -393,7 +394,7 @@ that misses a target is marked ``known-failure`` in its list.
      - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
      - short
    * - stale_revert_projected
-     - slot 0 on channel 77 with samples on input 13 alone, one column, ``CLIP_LIMIT`` 0 and ``STALE_LIMIT`` 1: the first window commits the set with input 13 zeroed into bank 1, the second holds one clipped snapshot. The output returns bit-exact to the quiescent set at spectrum 2050 or 2051 (the close is handed over at 2049 and carried out within 1,400 cycles) and stays there, with ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 1, the clipped outcome, ``STALE_SLOTS``, ``STALE`` and its counter, and the first solve's ``SLOT_RESULT`` kept. A reset then clears the slot's status and result, ``STALE_SLOTS`` and ``irq``
+     - slot 0 on channel 77 with samples on input 13 alone, one column, ``CLIP_LIMIT`` 0 and ``STALE_LIMIT`` 1: the first window commits the set with input 13 zeroed into bank 1, the second holds one clipped snapshot. The output returns bit-exact to the quiescent set at spectrum 2050 or 2051 (the close is handed over at 2049 and carried out within 1,400 cycles) and stays there, with ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 1, the clipped outcome, ``STALE_SLOTS``, ``STALE`` and its counter, and the first solve's ``SLOT_RESULT`` kept. A reset then clears the slot's status and result, ``STALE_SLOTS`` and ``irq``. Whole spectra are every 64th, the last 16 of the first window and the 90 after its close, the clipped one, and the last nine of the second window and those after it. The others are cut after channel 0, and the run reaches the same checks and cover points as the run on whole spectra
      - short
    * - solver_inr10, _inr25, _inr40
      - one interferer, 4,096-spectrum window: -40 dB in every beam, look gain within 0.5 dB of the reference, the invariant and the reference rank
@@ -429,7 +430,7 @@ that misses a target is marked ``known-failure`` in its list.
      - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1
      - short
    * - solver_params_sampled
-     - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early)
+     - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early). Only every 64th spectrum of the window and its last 16 are whole, and the others are cut after channel 0. The run reaches the same checks and cover points as the run on whole spectra
      - short
    * - solver_unloaded_channel
      - slot on a channel never loaded: rank-0 commit, output zero in every spectrum from a random initial state
@@ -686,7 +687,12 @@ does not fall) and by no later one.
        the close of an unmapped slot with export on. Input runs at one beat a
        cycle with every slot unmapped, so every close runs alike 32 spectra
        after the one before, and each read probe or clear uses one close,
-       anchored at the boundary that starts the window's last spectrum.
+       anchored at the boundary that starts the window's last spectrum. Only
+       that spectrum and the one on either side of it are whole. The others
+       are cut by an early sos, after channel 0 before the first close and
+       after channel 55 from then on, which keeps each close more than 8,192
+       cycles after the one before. The run reaches the same checks and cover
+       points as the run on whole spectra.
    * - regs_memory_window
      - Five channels loaded through the ring, then input at one beat a cycle
        throughout. Channel 77 is mapped to slot 0 and carries, for its first
@@ -894,7 +900,7 @@ which must fail.
    * - stats_period_rewrite_same
      - Period 4 from boundary 10, then 4 written again before boundary 19: records at 13 and 17, then 22, 26 and 30, because the rewrite restarts the count.
    * - schedule_stop_restart
-     - Every slot unmapped and exported, a record every eighth spectrum. The schedule is enabled at boundary 20, ``N_INT`` 1024 is written again at 520, ``CONTROL.ENABLE`` is cleared at 1020 with every window open and set again at 1100. SPECTRUM is 0 before the first restart, counts from it, holds 999 while stopped and counts again from the restart. No close, outcome or export record appears, every record equals the model strictly, and slots 0 to 2 show an open window with no outcome or failure at the end.
+     - Every slot unmapped and exported, a record every eighth spectrum. The schedule is enabled at boundary 20, ``N_INT`` 1024 is written again at 520, ``CONTROL.ENABLE`` is cleared at 1020 with every window open and set again at 1100. SPECTRUM is 0 before the first restart, counts from it, holds 999 while stopped and counts again from the restart. No close, outcome or export record appears, every record equals the model strictly, and slots 0 to 2 show an open window with no outcome or failure at the end. The four spectra in which the writes fall are whole, and every other spectrum is cut after channel 5 by an early sos. The run reaches the same checks and cover points as the run on whole spectra.
    * - stats_reset_mid_record
      - Reset after three bursts of a record with write stalls. AR, AW and W
        taken in the first cycle after reset, ``STATS_PERIOD`` and the
@@ -969,8 +975,11 @@ by seed and have not been run on the coverage build again. The full
 would be listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``, and
 none is.
 
-The tests of ``dv/tb/tests_host_gaps.cpp`` came later still and have not been
-run on the coverage build.
+The tests of ``dv/tb/tests_host_gaps.cpp`` came later still. Of them,
+export_period_two, stale_revert_projected, solver_params_sampled,
+schedule_stop_restart and counter_collision_closes have been run alone on the
+coverage build with seed 1, before and after most of their spectra were cut,
+and the others have not been run on it.
 
 .. list-table::
    :header-rows: 1

@@ -152,6 +152,13 @@ void map_and_start(Harness& h, unsigned channel) {
   h.axil.write(QH_CONTROL, QH_CONTROL_ENABLE_MASK);
 }
 
+// the first channels of a spectrum, cut off by the early sos of the next one
+void push_cut(StreamSource& source, const Spectrum& spectrum, unsigned channels = 1) {
+  std::vector<InBeat> beats = spectrum_beats(spectrum);
+  beats.resize(size_t(channels) * kBeatsPerChannel);
+  source.push(beats);
+}
+
 void program_solver(Harness& h, unsigned columns, unsigned max_iter) {
   h.axil.write(QH_SOLVER_COLUMNS, columns);
   h.axil.write(QH_SOLVER_MAX_ITER, max_iter);
@@ -584,7 +591,7 @@ QH_TEST(stats_period_rewrite_same, 700000) {
 
 // clearing CONTROL.ENABLE stops the marks and holds SPECTRUM, setting it again restarts the schedule and drops
 // the open windows without an outcome, and a write of the N_INT in force does not restart it
-QH_TEST(schedule_stop_restart, 2200000) {
+QH_TEST(schedule_stop_restart, 250000) {
   constexpr uint64_t kEnable = 20, kSame = 520, kStop = 1020, kRestart = 1100, kSpectra = 1200;
   CovBench bench(h);
   StatsBench stats(h, bench, kGapsStatsBase);
@@ -593,6 +600,11 @@ QH_TEST(schedule_stop_restart, 2200000) {
   bench.export_setup(kGapsExportBase, 0xffffffffu, 1);
   stats.write_period(8);
 
+  // each register write falls 200 cycles into a whole spectrum, and every other spectrum is cut after
+  // channel 5, the clipping one
+  for (uint64_t index = 0; index < kSpectra; ++index)
+    if (index + 1 != kEnable && index + 1 != kSame && index + 1 != kStop && index + 1 != kRestart)
+      bench.aborts[index] = {Abort::early_sos, 6};
   bench.start(SourceRate::full, kSpectra);
   auto at = [&](uint64_t boundary) {
     const uint64_t ahead = boundary - std::min(boundary, bench.boundaries());
@@ -645,7 +657,7 @@ QH_TEST(schedule_stop_restart, 2200000) {
 }
 
 // EXPORT_PERIOD 2 exports every second close of each enabled slot, whatever its outcome
-QH_TEST(export_period_two, 3200000) {
+QH_TEST(export_period_two, 800000) {
   constexpr unsigned kLastTwice = 7;
   constexpr unsigned kDisabled = 3;
   const uint64_t spectra = kLastTwice * 32 + 2048 + 2;
@@ -662,6 +674,21 @@ QH_TEST(export_period_two, 3200000) {
   for (unsigned slot : mapped) bench.map((37 * slot + 11) % kChannels, slot);
   bench.commit_table();
   bench.enable(true);
+
+  // Whole spectra are every 64th before the first close, every close and the 40 after each close of a
+  // mapped slot, which outlast its solve. The others are cut after channel 0 and take no snapshot. Every sos
+  // waits 64 cycles, which leaves an export more than 2,000 cycles before the next close.
+  std::set<uint64_t> whole;
+  for (uint64_t index = 63; index < 1023; index += 64) whole.insert(index);
+  for (uint64_t close = 1023; close < spectra; close += 32) {
+    whole.insert(close);
+    const unsigned slot = unsigned((close - 1023) / 32 % 32);
+    if (std::find(mapped.begin(), mapped.end(), slot) != mapped.end())
+      for (uint64_t index = close + 1; index <= close + 40; ++index) whole.insert(index);
+  }
+  for (uint64_t index = 0; index < spectra; ++index)
+    if (!whole.count(index)) bench.aborts[index] = {Abort::early_sos, 1};
+  gap_before_sos(h);
 
   std::vector<std::string> problems;
   bench.on_record = [&](const SeenRecord& record, const qh_model::Close& close) {
@@ -696,19 +723,23 @@ QH_TEST(export_period_two, 3200000) {
 }
 
 // the solver parameters are sampled when a solve starts, so writes during the solve leave it unchanged
-QH_TEST(solver_params_sampled, 2000000) {
+QH_TEST(solver_params_sampled, 150000) {
   constexpr unsigned kChannel = 77, kWindow = 1024;
   Findings findings;
   program_solver(h, 1, 8);
   map_and_start(h, kChannel);
 
+  // Only every 64th spectrum of the window and its last 16 are whole. The others are cut after channel 0,
+  // so they count in the schedule and take no snapshot.
   uint64_t pushed = 1;
   h.source.set_feeder([&](StreamSource& source) {
-    source.push_spectrum(random_spectrum(h.rng(), 100));
+    const Spectrum spectrum = random_spectrum(h.rng(), 100);
+    if (pushed % 64 == 0 || pushed + 16 > kWindow) source.push_spectrum(spectrum);
+    else push_cut(source, spectrum);
     ++pushed;
     return true;
   });
-  require(h.wait([&] { return pushed > kWindow; }, 1400000), "window not streamed");
+  require(h.wait([&] { return pushed > kWindow; }, 100000), "window not streamed");
 
   // the new values go in as soon as the solve is seen running
   uint64_t rise = 0;
@@ -751,7 +782,7 @@ QH_TEST(solver_params_sampled, 2000000) {
 
 // a slot on projected weights that reaches its stale limit goes back to quiescent weights at the next
 // boundary with ACTIVE_BANK kept, and a reset then clears its status and result
-QH_TEST(stale_revert_projected, 3400000) {
+QH_TEST(stale_revert_projected, 400000) {
   constexpr unsigned kChannel = 77, kInput = 13, kWindow = 1024;
   constexpr uint64_t kClipped = 1500;
   Findings findings;
@@ -773,6 +804,13 @@ QH_TEST(stale_revert_projected, 3400000) {
   const unsigned reverted_version = h.model.add_version(kChannel, nulled, 2 * kWindow + 2);
   h.model.require_version(kChannel, reverted_version, 2 * kWindow + 3);
 
+  // Whole spectra are every 64th, the last 16 of the first window, the 90 after its close (which take the
+  // commit), the clipped one and the last nine of the second window with those after it. The others are cut
+  // after channel 0 and take no snapshot.
+  auto whole = [&](uint64_t index) {
+    return index % 64 == 0 || (index + 16 > kWindow && index <= kWindow + 90) || index == kClipped ||
+           index + 9 > 2 * kWindow;
+  };
   uint64_t pushed = 1;
   h.source.set_feeder([&](StreamSource& source) {
     Spectrum spectrum = random_spectrum(h.rng(), 100);
@@ -781,12 +819,13 @@ QH_TEST(stale_revert_projected, 3400000) {
       spectrum[kChannel][kInput] = {h.rng()() % 2 ? 90 : -90, h.rng()() % 2 ? 90 : -90};
       if (pushed == kClipped) spectrum[kChannel][kInput].re = 127;
     }
-    source.push_spectrum(spectrum);
+    if (whole(pushed)) source.push_spectrum(spectrum);
+    else push_cut(source, spectrum);
     ++pushed;
     return pushed <= 2 * kWindow + 12;
   });
 
-  require(h.wait([&] { return pushed > kWindow + 80; }, 1400000), "first window not streamed");
+  require(h.wait([&] { return pushed > kWindow + 80; }, 400000), "first window not streamed");
   const uint32_t committed = h.axil.read(QH_SLOT_STATUS(0));
   findings.check((committed & QH_SLOT_STATUS_USE_PROJECTED_MASK) && (committed & QH_SLOT_STATUS_ACTIVE_BANK_MASK),
                  "SLOT_STATUS " + hex(committed) + " 80 spectra after the first close, expected bank 1 projected");
@@ -1042,7 +1081,7 @@ QH_TEST(error_collision_host_memory, 1500000) {
 // The close of an unmapped slot, exported, meeting the clear of CNT_OUTCOME_UNMAPPED and then of
 // CNT_EXPORT_DONE. At one beat a cycle with every slot unmapped each close runs alike, 32 spectra after the
 // one before, so one close serves each read probe or clear.
-QH_TEST(counter_collision_closes, 4000000) {
+QH_TEST(counter_collision_closes, 1100000) {
   constexpr uint64_t kSettle = 8192;
   Findings findings;
   HostWatch watch;
@@ -1060,9 +1099,15 @@ QH_TEST(counter_collision_closes, 4000000) {
   h.source.on_accept = [&](const InBeat&, const IngestEvent& event) {
     if (event.boundary) boundaries.push_back(h.cycle());
   };
+  // Only a window's last spectrum and the one on either side of it are whole, so every close meets the same
+  // stream. The others are cut by an early sos, after channel 0 up to the first close and after channel 55
+  // from then on, which keeps each close more than kSettle cycles after the one before.
+  uint64_t pushed = 0;
   h.source.set_rate(SourceRate::full);
-  h.source.set_feeder([](StreamSource& source) {
-    source.push_spectrum(Spectrum{});
+  h.source.set_feeder([&pushed](StreamSource& source) {
+    if (pushed + 1 >= 1023 && (pushed + 1 - 1023) % 32 < 3) source.push_spectrum(Spectrum{});
+    else push_cut(source, Spectrum{}, pushed < 1023 ? 1 : 56);
+    ++pushed;
     return true;
   });
   unsigned next_close = 0;
