@@ -743,7 +743,10 @@ does not fall) and by no later one.
        set, each slot's close raises ``STALE`` and its ``STALE_SLOTS`` bit, and
        the counters of write errors, solves, outcomes, stale events and commits
        and both slots' status are checked. At every poll ``irq`` must equal the
-       OR of the enabled status bits.
+       OR of the enabled status bits. Until 24 spectra before slot 0's close
+       only every 32nd spectrum and the clipped one are whole, and the others
+       are cut after channel 0. The test reaches the same checks and cover
+       points as with whole spectra.
 
 The three collision tests above and the four tests from
 host_write_behind_response to reset_clears_table are in

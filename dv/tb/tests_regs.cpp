@@ -1141,7 +1141,7 @@ void masked_then_unmasked(Harness& h, BusWatch& bus, Findings& findings, const s
 }  // namespace
 
 // every interrupt source raised from the ports, masked and unmasked, cleared by a write of one
-QH_TEST(irq_sources, 1600000) {
+QH_TEST(irq_sources, 300000) {
   BusWatch bus;
   bus.attach(h);
   Findings findings;
@@ -1182,7 +1182,7 @@ QH_TEST(irq_sources, 1600000) {
   // Slot 0 exports with an error on its first burst and is solved, slots 1 and 2 each hold one clipped
   // snapshot. With a stale limit of 1 each clipped close raises STALE, and the solved close does not, because
   // a solved close is not a failure. The channels are unloaded, so the output stays zero.
-  constexpr unsigned kSolved = 77, kStale = 90, kStaleSecond = 110, kClipAt = 200, kLast = 1100;
+  constexpr unsigned kSolved = 77, kStale = 90, kStaleSecond = 110, kClipAt = 200, kWindow = 1024, kLast = 1100;
   h.axil.write(QH_EXPORT_BASE_LO, uint32_t(kRegsExportBase));
   h.axil.write(QH_EXPORT_BASE_HI, uint32_t(kRegsExportBase >> 32));
   h.axil.write(QH_EXPORT_PERIOD, 1);
@@ -1202,6 +1202,8 @@ QH_TEST(irq_sources, 1600000) {
   h.axil.write(QH_IRQ_ENABLE, enabled);
   h.axil.write(QH_CONTROL, QH_CONTROL_ENABLE_MASK);
 
+  // Until 24 spectra before slot 0's close, only every 32nd spectrum and the clipped one are whole. The
+  // others are cut after channel 0 by an early sos and take no snapshot.
   uint64_t pushed = 1;
   h.source.set_feeder([&](StreamSource& source) {
     Spectrum spectrum = random_spectrum(h.rng(), 100);
@@ -1209,7 +1211,9 @@ QH_TEST(irq_sources, 1600000) {
       spectrum[kStale][3] = {127, 0};
       spectrum[kStaleSecond][3] = {127, 0};
     }
-    source.push_spectrum(spectrum);
+    std::vector<InBeat> beats = spectrum_beats(spectrum);
+    if (pushed % 32 != 0 && pushed != kClipAt && pushed + 24 < kWindow) beats.resize(kBeatsPerChannel);
+    source.push(beats);
     ++pushed;
     return true;
   });
