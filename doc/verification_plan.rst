@@ -926,7 +926,11 @@ which must fail.
        slots 0 and 1 and unmaps slot 2 while slot 2's solve is in flight:
        ``USE_PROJECTED`` falls at that boundary and ``ACTIVE_BANK`` stays, both
        channels are back on quiescent weights from it, and slot 2's commit is
-       discarded with its bank unchanged. A record at every boundary.
+       discarded with its bank unchanged. A record at every boundary. Before
+       spectrum 1000 only every 16th spectrum is whole, and the others are
+       cut after channel 39, which leaves each record time to finish before
+       the next boundary. The run reaches the same checks and cover points as
+       the run on whole spectra.
 
 Where the documents leave a choice, these tests assume the following.
 

@@ -695,9 +695,9 @@ uint64_t flip_boundary(const StatusReads& reads, const StatsBench& stats, unsign
 // ACTIVE_BANK and USE_PROJECTED change in the boundary cycle at which the output switches: a commit inside
 // a run of dropped spectra (slot 0), one with every spectrum delivered (slot 1), and a slot-table rewrite
 // that moves both and discards slot 2's commit in flight
-QH_TEST(stats_active_bank, 2800000) {
+QH_TEST(stats_active_bank, 1200000) {
   const std::vector<Nulled> nulled = {{0, 77, "inr25"}, {1, 140, "inr25"}, {2, 200, "inr25"}};
-  constexpr uint64_t kRewrite = 1092;
+  constexpr uint64_t kRewrite = 1092, kWholeFrom = 1000;
   const uint64_t spectra = kRewrite + 30;
   Scenarios scenarios(h, nulled, spectra);
   CovBench bench(h);
@@ -759,10 +759,15 @@ QH_TEST(stats_active_bank, 2800000) {
     if (boundary == 1052) h.sink.stall(false);
     if (boundary == 1024) h.sink.check = false;
   };
+
+  // Before spectrum 1000 only every 16th spectrum is whole. The others are cut after channel 39 and take no
+  // snapshot, which still leaves each record time to finish before the next boundary.
+  for (uint64_t index = 0; index < kWholeFrom; ++index)
+    if (index % 16 != 15) bench.aborts[index] = {Abort::early_sos, 40};
   bench.start(SourceRate::nominal_regular, spectra);
 
   // the rewrite lands at boundary 1092, after slot 2's close and before its commit
-  if (!bench.wait_boundaries(kRewrite, 3000000)) fail("stream stalled before the rewrite");
+  if (!bench.wait_boundaries(kRewrite, 1000000)) fail("stream stalled before the rewrite");
   h.step(200);
   if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK)) fail("slot 2's solve is not in flight at the rewrite");
   bench.unmap(77);
