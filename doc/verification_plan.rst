@@ -1151,9 +1151,9 @@ is accepted and ready is not held low.
    * - stress_table_sos_sweep
      - A ``TABLE_WRITE`` that takes effect from three cycles before to three cycles after the sos that copies an earlier commit, and a ``TABLE_COMMIT`` at the same offsets: the write is in the active table, and the commit applied, at that sos exactly when it takes effect before the sos cycle, otherwise at the next commit or sos. Active and shadow entries, slot generations and ``PENDING`` after each.
    * - stress_export_write_errors
-     - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model.
+     - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model. Stalls and error responses start at spectrum 1000, and from spectrum 8 to 991 only every eighth spectrum is whole. The others are cut after channel 39, which leaves each statistics record time to finish, and the run still reaches its checks and cover points.
    * - stress_remap_during_solve
-     - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged.
+     - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged. Before spectrum 992 only every eighth spectrum is whole, and the others are cut after channel 39, so that channel 30 keeps every cut spectrum distinct at the output. The run still reaches its checks and cover points.
    * - export_base_rewrite
      - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records.
    * - stats_base_rewrite

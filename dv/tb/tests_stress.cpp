@@ -892,6 +892,11 @@ void export_errors(Harness& h, uint64_t seed) {
     }
     if (h.rng()() % 2) h.memory.inject_write_error(h.rng()() % 12, h.rng()() % 2 ? AxiResp::slverr : AxiResp::decerr);
   };
+  // From spectrum 8, which follows the period write, to spectrum 992 only every eighth spectrum is whole. The
+  // others are cut after channel 39 and take no snapshot, which still leaves a statistics record time to
+  // finish before the next one is due.
+  for (uint64_t index = 8; index < 992; ++index)
+    if (index % 8 != 7) bench.aborts[index] = {Abort::early_sos, 40};
   bench.start(SourceRate::full, spectra);
   if (!bench.wait_boundaries(5, 20000)) fail("stream did not start");
   h.step(300);
@@ -932,7 +937,7 @@ void export_errors(Harness& h, uint64_t seed) {
 
 }  // namespace
 
-QH_TEST(stress_export_write_errors, 3000000) { export_errors(h, 61); }
+QH_TEST(stress_export_write_errors, 1500000) { export_errors(h, 61); }
 
 namespace {
 
@@ -1012,8 +1017,14 @@ void remap_during_solve(Harness& h, uint64_t seed) {
     if (boundary == first_close) h.sink.check = false;
     if (boundary + 8 == spectra) h.sink.set_always_ready();
   };
+  // Before spectrum 992 only every eighth spectrum is whole. The others are cut after channel 39 and take no
+  // snapshot. Channel 30 keeps its interferer in them, so no two cut spectra give the same output. After a
+  // run of drops the output check takes the first expected spectrum that matches, and identical spectra would
+  // let it pick the wrong one.
+  for (uint64_t index = 0; index < 992; ++index)
+    if (index % 8 != 7) bench.aborts[index] = {Abort::early_sos, 40};
   bench.start(SourceRate::full, spectra);
-  if (!bench.wait_boundaries(first_close + 1, 1400000)) fail("stream stalled before the first close");
+  if (!bench.wait_boundaries(first_close + 1, 400000)) fail("stream stalled before the first close");
 
   // after each close of slots 0 to 3, one rewrite aimed at the slot the solver holds, at a random point of
   // its solve 80 to 800 cycles into a spectrum, so that SOLVING has followed the boundary before it
@@ -1251,4 +1262,4 @@ void remap_during_solve(Harness& h, uint64_t seed) {
 
 }  // namespace
 
-QH_TEST(stress_remap_during_solve, 3000000) { remap_during_solve(h, 71); }
+QH_TEST(stress_remap_during_solve, 900000) { remap_during_solve(h, 71); }
