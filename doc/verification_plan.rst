@@ -476,8 +476,12 @@ test that misses a target is marked ``known-failure`` in its list.
      - short
 
 export_period_restart is in ``dv/tb/tests_export_ring.cpp`` with the two ring
-busy tests of the first table. It simulates about 1.1 million cycles, and the
-ring tests about 40,000 each.
+busy tests of the first table. The sos of a cut spectrum waits 24 idle cycles,
+and the one after a hand-over 800, so that the record's header address comes
+before the next boundary. ``awready`` is held for 4,000 cycles, past the next
+hand-over and short of the one after. The test reaches the same checks and
+cover points as it did with 64 idle cycles and a hold of 5,000. The ring tests
+simulate about 40,000 cycles each.
 
 Long runs in CI
 ~~~~~~~~~~~~~~~

@@ -62,11 +62,13 @@ void run_to(Harness& h, uint64_t cycle) {
 constexpr uint64_t kStart = 30;
 constexpr uint64_t kFirstClose = kStart + 1023;
 constexpr uint64_t kPlannedCloses = 7 * 32;
-constexpr uint64_t kGapCycles = 64;
+constexpr uint64_t kGapCycles = 24;
 constexpr uint64_t kHandoverGap = 800;
 constexpr uint64_t kWriteSpectrum = 16;
 constexpr uint64_t kTimeoutClose = 69;
-constexpr uint64_t kAwHold = 5000;
+// The hold outlasts the next hand-over, about 2,700 cycles on, and ends about 1,400 cycles before the one
+// after, so exactly one due close finds the write side busy.
+constexpr uint64_t kAwHold = 4000;
 constexpr uint32_t kAllSlots = 0xffffffffu;
 
 uint64_t close_spectrum(uint64_t close) { return kFirstClose + 32 * close; }
@@ -417,7 +419,7 @@ void finish_stream(Harness& h) {
 // Slots counted from reset, from EXPORT_PERIOD writes of a new and of the same value, from EXPORT_ENABLE bits
 // set from clear (not from rewrites), and from every due close, written, timed out or skipped busy. Then
 // EXPORT_ENABLE rises and EXPORT_PERIOD writes swept across the cycle of one close.
-QH_TEST(export_period_restart, 2500000) {
+QH_TEST(export_period_restart, 1600000) {
   RestartRun run(h);
   CovBench& bench = run.bench;
   RingFindings& findings = run.findings;
@@ -444,7 +446,7 @@ QH_TEST(export_period_restart, 2500000) {
   };
   bench.start(SourceRate::full, spectra);
   run.wait_boundary(kStart - 1);
-  h.step(20);
+  h.step(4);
   bench.enable(true);
   require(bench.boundaries() == kStart, "enable written after boundary " + num(bench.boundaries() - 1));
 
