@@ -397,7 +397,7 @@ solver_full_weights and solver_abort_sos_pending reach it.
      - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete
      - short
    * - export_period_two
-     - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters
+     - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters. Whole spectra are the ones that carry a close, every 64th before the first close and the 40 after each close of a mapped slot, which outlast its solve. The others are cut after channel 0, and every sos waits 64 cycles. The run reaches the same checks and cover points as the run on whole spectra
      - short
    * - export_period_restart
      - every slot unmapped and every spectrum cut after channel 0 except the ones that carry a close, seven rounds of closes with ``EXPORT_PERIOD`` 2 written again with the same value and later 3, ``EXPORT_ENABLE`` bits cleared, set from clear and rewritten while set, and ``awready`` held past ``AW_TIMEOUT`` over one due close, so that the next due close finds the write side busy. Exactly the closes that the count rule makes due are exported (the timed-out one as a masked header alone), the records are exact and numbered in order with the timed-out record using a number, and ``CNT_EXPORT_DONE`` and ``CNT_EXPORT_SKIPPED`` are as predicted. Then an ``EXPORT_ENABLE`` rise at period 1 and an ``EXPORT_PERIOD`` write from 1 to 2 are each swept cycle by cycle across one close. Each must reach the close up to one offset from the hand-over boundary and not after it, the two offsets must agree, and the change must fall between the hand-over boundary and the header address
@@ -412,7 +412,7 @@ solver_full_weights and solver_abort_sos_pending reach it.
      - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
      - short
    * - stale_revert_projected
-     - slot 0 on channel 77 with samples on input 13 alone, one column, ``CLIP_LIMIT`` 0 and ``STALE_LIMIT`` 1: the first window commits the set with input 13 zeroed into bank 1, the second holds one clipped snapshot. The output returns bit-exact to the quiescent set at spectrum 2050 or 2051 (the close is handed over at 2049 and carried out within 1,400 cycles) and stays there, with ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 1, the clipped outcome, ``STALE_SLOTS``, ``STALE`` and its counter, and the first solve's ``SLOT_RESULT`` kept. A reset then clears the slot's status and result, ``STALE_SLOTS`` and ``irq``
+     - slot 0 on channel 77 with samples on input 13 alone, one column, ``CLIP_LIMIT`` 0 and ``STALE_LIMIT`` 1: the first window commits the set with input 13 zeroed into bank 1, the second holds one clipped snapshot. The output returns bit-exact to the quiescent set at spectrum 2050 or 2051 (the close is handed over at 2049 and carried out within 1,400 cycles) and stays there, with ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 1, the clipped outcome, ``STALE_SLOTS``, ``STALE`` and its counter, and the first solve's ``SLOT_RESULT`` kept. A reset then clears the slot's status and result, ``STALE_SLOTS`` and ``irq``. Whole spectra are every 64th, the last 16 of the first window and the 90 after its close, the clipped one, and the last nine of the second window and those after it. The others are cut after channel 0, and the run reaches the same checks and cover points as the run on whole spectra
      - short
    * - solver_inr10, _inr25, _inr40
      - one interferer, 4,096-spectrum window: -40 dB in every beam, look gain within 0.5 dB of the reference, the invariant and the reference rank
@@ -448,7 +448,7 @@ solver_full_weights and solver_abort_sos_pending reach it.
      - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1
      - short
    * - solver_params_sampled
-     - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early)
+     - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early). Only every 64th spectrum of the window and its last 16 are whole, and the others are cut after channel 0. The run reaches the same checks and cover points as the run on whole spectra
      - short
    * - solver_unloaded_channel
      - slot on a channel never loaded: rank-0 commit, output zero in every spectrum from a random initial state
@@ -494,8 +494,12 @@ solver_full_weights and solver_abort_sos_pending reach it.
      - short
 
 export_period_restart is in ``dv/tb/tests_export_ring.cpp`` with the two ring
-busy tests of the first table. It simulates about 1.1 million cycles, and the
-ring tests about 40,000 each.
+busy tests of the first table. The sos of a cut spectrum waits 24 idle cycles,
+and the one after a hand-over 800, so that the record's header address comes
+before the next boundary. ``awready`` is held for 4,000 cycles, past the next
+hand-over and short of the one after. The test reaches the same checks and
+cover points as it did with 64 idle cycles and a hold of 5,000. The ring tests
+simulate about 40,000 cycles each.
 
 Long runs in CI
 ~~~~~~~~~~~~~~~
@@ -709,7 +713,12 @@ does not fall) and by no later one.
        the close of an unmapped slot with export on. Input runs at one beat a
        cycle with every slot unmapped, so every close runs alike 32 spectra
        after the one before, and each read probe or clear uses one close,
-       anchored at the boundary that starts the window's last spectrum.
+       anchored at the boundary that starts the window's last spectrum. Only
+       that spectrum and the one on either side of it are whole. The others
+       are cut by an early sos, after channel 0 before the first close and
+       after channel 55 from then on, which keeps each close more than 8,192
+       cycles after the one before. The run reaches the same checks and cover
+       points as the run on whole spectra.
    * - regs_memory_window
      - Five channels loaded through the ring, then input at one beat a cycle
        throughout. Channel 77 is mapped to slot 0 and carries, for its first
@@ -760,7 +769,10 @@ does not fall) and by no later one.
        set, each slot's close raises ``STALE`` and its ``STALE_SLOTS`` bit, and
        the counters of write errors, solves, outcomes, stale events and commits
        and both slots' status are checked. At every poll ``irq`` must equal the
-       OR of the enabled status bits.
+       OR of the enabled status bits. Until 24 spectra before slot 0's close
+       only every 32nd spectrum and the clipped one are whole, and the others
+       are cut after channel 0. The test reaches the same checks and cover
+       points as with whole spectra.
 
 The three collision tests above and the four tests from
 host_write_behind_response to reset_clears_table are in
@@ -917,7 +929,7 @@ which must fail.
    * - stats_period_rewrite_same
      - Period 4 from boundary 10, then 4 written again before boundary 19: records at 13 and 17, then 22, 26 and 30, because the rewrite restarts the count.
    * - schedule_stop_restart
-     - Every slot unmapped and exported, a record every eighth spectrum. The schedule is enabled at boundary 20, ``N_INT`` 1024 is written again at 520, ``CONTROL.ENABLE`` is cleared at 1020 with every window open and set again at 1100. SPECTRUM is 0 before the first restart, counts from it, holds 999 while stopped and counts again from the restart. No close, outcome or export record appears, every record equals the model strictly, and slots 0 to 2 show an open window with no outcome or failure at the end.
+     - Every slot unmapped and exported, a record every eighth spectrum. The schedule is enabled at boundary 20, ``N_INT`` 1024 is written again at 520, ``CONTROL.ENABLE`` is cleared at 1020 with every window open and set again at 1100. SPECTRUM is 0 before the first restart, counts from it, holds 999 while stopped and counts again from the restart. No close, outcome or export record appears, every record equals the model strictly, and slots 0 to 2 show an open window with no outcome or failure at the end. The four spectra in which the writes fall are whole, and every other spectrum is cut after channel 5 by an early sos. The run reaches the same checks and cover points as the run on whole spectra.
    * - stats_reset_mid_record
      - Reset after three bursts of a record with write stalls. AR, AW and W
        taken in the first cycle after reset, ``STATS_PERIOD`` and the
@@ -940,7 +952,11 @@ which must fail.
        slots 0 and 1 and unmaps slot 2 while slot 2's solve is in flight:
        ``USE_PROJECTED`` falls at that boundary and ``ACTIVE_BANK`` stays, both
        channels are back on quiescent weights from it, and slot 2's commit is
-       discarded with its bank unchanged. A record at every boundary.
+       discarded with its bank unchanged. A record at every boundary. Before
+       spectrum 1000 only every 16th spectrum is whole, and the others are
+       cut after channel 39, which leaves each record time to finish before
+       the next boundary. The run reaches the same checks and cover points as
+       the run on whole spectra.
 
 Where the documents leave a choice, these tests assume the following.
 
@@ -998,8 +1014,11 @@ full ``make coverage`` has not been repeated with them. A point without a test
 would be listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``, and
 none is.
 
-The tests of ``dv/tb/tests_host_gaps.cpp`` came later still and have not been
-run on the coverage build.
+The tests of ``dv/tb/tests_host_gaps.cpp`` came later still. Of them,
+export_period_two, stale_revert_projected, solver_params_sampled,
+schedule_stop_restart and counter_collision_closes have been run alone on the
+coverage build with seed 1, before and after most of their spectra were cut,
+and the others have not been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -1164,9 +1183,9 @@ is accepted and ready is not held low.
    * - stress_table_sos_sweep
      - A ``TABLE_WRITE`` that takes effect from three cycles before to three cycles after the sos that copies an earlier commit, and a ``TABLE_COMMIT`` at the same offsets: the write is in the active table, and the commit applied, at that sos exactly when it takes effect before the sos cycle, otherwise at the next commit or sos. Active and shadow entries, slot generations and ``PENDING`` after each.
    * - stress_export_write_errors
-     - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model.
+     - Eight slots exported at every close and a statistics record every third spectrum at one beat a cycle, with write responses delayed up to about 200 cycles, write data stalled, and error responses on random bursts. Every export record exact or truncated as modelled, the export, statistics and write error counters against the records and responses seen, ``WRITE_ERROR`` and ``irq``, the outcome counters against the covariance model. Stalls and error responses start at spectrum 1000, and from spectrum 8 to 991 only every eighth spectrum is whole. The others are cut after channel 39, which leaves each statistics record time to finish, and the run still reaches its checks and cover points.
    * - stress_remap_during_solve
-     - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged.
+     - Four channels with one interferer each on slots 0 to 3 at one beat a cycle, and after each of their closes a table rewrite (move to a free slot, unmap, or swap) aimed at the slot that ``SLOT_STATUS.SOLVING`` shows, at a random point of its solve. Export records and outcomes against the covariance model, and solves against solved closes. The idle bank's shift word of the closing slot is read continuously through each solve, which bounds its commit request. Each solver commit is taken to act at the first boundary after its request and each table commit at the first boundary after its write, a remap before a commit at one boundary, and from these the test predicts the one set (quiescent, or slot and bank) of every spectrum of the four channels, each of which must be bit-exact on it. Where the request bounds hold a boundary, that boundary and the next are both accepted for the switch, and no other spectrum may differ. Commits applied and discarded, and ``USE_PROJECTED`` and ``ACTIVE_BANK`` of slots 0 to 7 at the end, must match the same prediction. Output ready is held high over the last eight spectra, so that the last spectrum is delivered and no drop goes unflagged. Before spectrum 992 only every eighth spectrum is whole, and the others are cut after channel 39, so that channel 30 keeps every cut spectrum distinct at the output. The run still reaches its checks and cover points.
    * - export_base_rewrite
      - Twenty slots mapped and every slot exported at each close at one beat a cycle, with stalls on the write address, data and response channels (``dv/tb/tests_base.cpp``, without the output watch). ``EXPORT_BASE`` is rewritten to random 8 KB aligned bases while records are on the bus, at the header address, inside a burst, after a burst, after the burst before the status beat's burst and between records, as one half or both in either order. Every record must be placed whole at a base in force between the end of the record before it and its header address, each burst at the offset the interface gives, so a record on the bus keeps its base and the next one takes the new base. Records exact against the covariance model, export and outcome counters against the records. The 1,000 spectra before the closes are cut after channel 15, which leaves the overrun poll its time, except the first and the last of each 32-spectrum period, so the run takes about 830,000 cycles instead of 1.7 million with the same checks and cover points reached.
    * - stats_base_rewrite
