@@ -376,7 +376,7 @@ solver_full_weights and solver_abort_sos_pending reach it.
      - N_int 16384 (P = 512), the largest window, at one beat a cycle, four slots mapped and all 32 exported. Every spectrum is cut after channel 0 by an early sos except those whose number is 0 or 511 modulo 512, so the 32,258 spectra of the schedule take about 270,000 cycles: records in slot order, each in the spectrum after its window, all complete and exact, 64 snapshots in each mapped window and none in the others, outcome and export counters, no ACM overrun, framing counters and every aborted spectrum on the output. The earlier cut after channel 3 made the same checks in about 650,000 cycles. Its commit requests fell in cut spectra and met ``c_abort_sos_commit_pending``, and they now fall in whole spectra, so that point is left to solver_abort_sos_pending
      - short
    * - cov_full_scale_16384
-     - N_int 16384 with every input of slot 0's channel held at a full-scale corner for the whole window, so that R = 16384 x x^H reaches -534,773,760 and +536,870,912 and every snapshot is clipped: the record exact, the model's window equal to the direct sum, SLOT_RESULT rank 1 with kept mask 1, projected bank 1 within one step of w - x (x^H w) / |x|^2 requantized, ||Q^H w'|| / ||w|| with Q = x / |x| measured from the read-back bank against 2^-10, and the output on that bank from the commit. About 16.8 million cycles
+     - N_int 16384 with every input of slot 0's channel held at a full-scale corner for the whole window, so that R = 16384 x x^H reaches -534,773,760 and +536,870,912 and every snapshot is clipped: the record exact, the model's window equal to the direct sum, SLOT_RESULT rank 1 with kept mask 1, projected bank 1 within one step of ``w - x (x^H w) / |x|^2`` requantized, ``||Q^H w'|| / ||w||`` with ``Q = x / |x|`` measured from the read-back bank against 2^-10, and the output on that bank from the commit. About 16.8 million cycles
      - long
    * - cov_exact_peak
      - four slots at one beat a cycle, four exact records
@@ -803,7 +803,7 @@ whose two values differ is left open. A strict test fails on an open field
 unless the change is the solver's (a solve finishing, or a discarded commit,
 whose cycle depends on the solver's run time).
 
-=========================================== ================================== ============================
+=========================================== ================================== ===================================
 change                                      reaches its register               taken from
 =========================================== ================================== ===================================
 framing error, clipped sample               2 cycles after its beat            the accepted beats
