@@ -349,10 +349,10 @@ that misses a target is marked ``known-failure`` in its list.
      - list
    * - cov_stagger_1024
      - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters
-     - long
+     - short
    * - cov_stagger_1056
      - the same with N_int 1056 (P = 33)
-     - long
+     - short
    * - cov_stagger_16384
      - N_int 16384 (P = 512), the largest window, at one beat a cycle, four slots mapped and all 32 exported. Every spectrum is cut after channel 3 by an early sos except those whose number is 0 or 511 modulo 512, so the 32,258 spectra of the schedule take about 650,000 cycles: records in slot order, each in the spectrum after its window, all complete and exact, 64 snapshots in each mapped window and none in the others, outcome and export counters, no ACM overrun, framing counters and every aborted spectrum on the output
      - short
@@ -388,7 +388,7 @@ that misses a target is marked ``known-failure`` in its list.
      - short
    * - cov_stale_unmapped
      - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
-     - long
+     - short
    * - cov_restart_open
      - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
      - short
