@@ -337,8 +337,24 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 1.2 to 3.2 million. A long test
-that misses a target is marked ``known-failure`` in its list.
+to 6 million cycles, and the others fewer. A long test that misses a target is
+marked ``known-failure`` in its list.
+
+In eleven tests most spectra serve only to reach the closes or the state that
+the test checks: cov_stagger_1024, cov_stagger_1056, cov_lost_marks,
+cov_export_stall, cov_export_busy, cov_remap_short, cov_stale_unmapped,
+cov_restart_open, close_outcome_pairs, solver_collapse_first_column and
+cov_export_timeout_due. In these tests each such spectrum is cut after channel
+0 by an early sos, unless its entry names another channel. It is aborted and
+not captured, takes a few cycles and still counts as a spectrum of the
+schedule. The first and last spectrum of every window stay whole, so every
+start and close mark is carried by a captured spectrum. The entries below give
+the spectra that are cut, and every other spectrum is whole. Each of the
+eleven was run alone with seed 1 on the coverage build
+(``make build/cover/top/obj/Vqh_top``) before and after the cut, and it still
+makes all of its checks and reaches every cover point of the uncut run. A few
+entries of the reciprocal square root seed table that an uncut run reached
+with its own data are reached by other tests of the list.
 
 .. list-table::
    :header-rows: 1
@@ -348,10 +364,10 @@ that misses a target is marked ``known-failure`` in its list.
      - checks
      - list
    * - cov_stagger_1024
-     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters
+     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters. Spectra 1 to 991 are cut, so every slot accumulates in every spectrum from 992 to the end, a window's length
      - short
    * - cov_stagger_1056
-     - the same with N_int 1056 (P = 33)
+     - the same with N_int 1056 (P = 33), cut up to spectrum 1022
      - short
    * - cov_stagger_16384
      - N_int 16384 (P = 512), the largest window, at one beat a cycle, four slots mapped and all 32 exported. Every spectrum is cut after channel 3 by an early sos except those whose number is 0 or 511 modulo 512, so the 32,258 spectra of the schedule take about 650,000 cycles: records in slot order, each in the spectrum after its window, all complete and exact, 64 snapshots in each mapped window and none in the others, outcome and export counters, no ACM overrun, framing counters and every aborted spectrum on the output
@@ -366,16 +382,16 @@ that misses a target is marked ``known-failure`` in its list.
      - four slots at one beat a cycle with output ready held low over spectra 40 to 699 and again from 1000 to five spectra before the end, across the four closes, and low in bursts at 80% between: whole spectra dropped and flagged, at least 600 of them, the drop counter and interrupt, while four records are exact and on the stagger, every window takes 1,024 snapshots, four solves finish, no ACM overrun, clip and framing counters as modelled
      - short
    * - cov_lost_marks
-     - 32 slots, an early sos on slot 3's start spectrum, ACM overruns on slot 3's close and slot 4's start (placed by one full-rate spectrum and each confirmed by the poll), a channel error on slot 4's close, records exact, 1021 snapshots in each of the two windows
+     - 32 slots, an early sos on slot 3's start spectrum, ACM overruns on slot 3's close and slot 4's start (placed by one full-rate spectrum and each confirmed by the poll), a channel error on slot 4's close, records exact, and in each of the two windows at most its whole spectra less the three lost ones (1021 in an uncut window). Spectra 1 to 89 and 136 to 991 are cut after channel 7, because the overrun poll needs about 25 cycles of every spectrum
      - short
    * - cov_peak_overrun
      - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
      - short
    * - cov_export_stall
-     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete
+     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete. Spectra 1 to 909 are cut. The read of a row in S2 (section Cover points) depends on the random write-ready pattern, and seed 1 reaches it with this length
      - short
    * - cov_export_busy
-     - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete
+     - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete. Spectra 1 to 991 are cut
      - short
    * - export_period_two
      - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters
@@ -384,13 +400,13 @@ that misses a target is marked ``known-failure`` in its list.
      - every slot unmapped and every spectrum cut after channel 0 except the ones that carry a close, seven rounds of closes with ``EXPORT_PERIOD`` 2 written again with the same value and later 3, ``EXPORT_ENABLE`` bits cleared, set from clear and rewritten while set, and ``awready`` held past ``AW_TIMEOUT`` over one due close, so that the next due close finds the write side busy. Exactly the closes that the count rule makes due are exported (the timed-out one as a masked header alone), the records are exact and numbered in order with the timed-out record using a number, and ``CNT_EXPORT_DONE`` and ``CNT_EXPORT_SKIPPED`` are as predicted. Then an ``EXPORT_ENABLE`` rise at period 1 and an ``EXPORT_PERIOD`` write from 1 to 2 are each swept cycle by cycle across one close. Each must reach the close up to one offset from the hand-over boundary and not after it, the two offsets must agree, and the change must fall between the hand-over boundary and the header address
      - short
    * - cov_remap_short
-     - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact
+     - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact. Spectra 1 to 575 and 640 to 991 are cut, and the table writes fall in spectrum 599
      - short
    * - cov_stale_unmapped
-     - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled
+     - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled. Spectra 1 to 1759, 2048 to 2783 and 3072 to 3775 are cut. The eight solves of a round run on whole spectra from a period before their first close to a period after their last, so no close finds the solver busy
      - short
    * - cov_restart_open
-     - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters
+     - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters. Spectra 1 to 575 are cut
      - short
    * - stale_revert_projected
      - slot 0 on channel 77 with samples on input 13 alone, one column, ``CLIP_LIMIT`` 0 and ``STALE_LIMIT`` 1: the first window commits the set with input 13 zeroed into bank 1, the second holds one clipped snapshot. The output returns bit-exact to the quiescent set at spectrum 2050 or 2051 (the close is handed over at 2049 and carried out within 1,400 cycles) and stays there, with ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 1, the clipped outcome, ``STALE_SLOTS``, ``STALE`` and its counter, and the first solve's ``SLOT_RESULT`` kept. A reset then clears the slot's status and result, ``STALE_SLOTS`` and ``irq``
@@ -453,10 +469,10 @@ that misses a target is marked ``known-failure`` in its list.
      - a first run without aborts times the commit request from the window-end boundary by reads of the idle bank's shift word, then after a reset every spectrum from the second after the close to the fourth before the probe is cut at channel 250 by an early sos, or by a channel error. The sos after the close is held back so that the request falls, by seed, in one eighth of an aborted spectrum between 32 cycles after its sos and 64 cycles before its aborting beat. The shift word must be seen written inside that spectrum before its aborting beat, and the next spectrum must be the first on new weights: outputs bit-exact with one bank per spectrum, ACTIVE_BANK equal to the bank that reproduces the probe, one commit applied
      - short
    * - close_outcome_pairs
-     - one close of every slot at the nominal rate with SOLVER_MAX_ITER 47, slots unmapped, moved in mid window, moved at the boundary after the window, or clipping on every snapshot under a clip limit of 16: close outcomes in the planned order, outcome counters and LAST_OUTCOME of every slot as modelled, 32 exact records
+     - one close of every slot at the nominal rate with SOLVER_MAX_ITER 47, slots unmapped, moved in mid window, moved at the boundary after the window, or clipping on every snapshot under a clip limit of 16: close outcomes in the planned order, outcome counters and LAST_OUTCOME of every slot as modelled, 32 exact records. Spectra 1 to 959 are cut
      - short
    * - solver_collapse_first_column
-     - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records
+     - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records. The first window is cut from spectrum 1 to 1022. The second stays whole, because the solve on its full sums reaches a branch of ``qh_mgs_scalar`` that no shorter window reached
      - short
    * - solver_rank_threshold
      - five slots 64 spectra apart at one beat a cycle, each window the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks
@@ -471,7 +487,7 @@ that misses a target is marked ``known-failure`` in its list.
      - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4
      - short
    * - cov_export_timeout_due
-     - 30 slots at the nominal rate. A probe pair finds from reads of CNT_EXPORT_SKIPPED whether a timeout is counted at its expiry or after its masked burst, and when the next close is counted. Thirteen pairs then step AW_TIMEOUT, or the release of awready, one cycle at a time across that estimate: the first slot of each pair sends one 16-beat burst with strobes off, the second nothing or, where the masked burst ended first, an exact record, and both cases must occur. The skip and done counters match the records, and the sequence numbers count the masked records too
+     - 30 slots at the nominal rate. A probe pair finds from reads of CNT_EXPORT_SKIPPED whether a timeout is counted at its expiry or after its masked burst, and when the next close is counted. Thirteen pairs then step AW_TIMEOUT, or the release of awready, one cycle at a time across that estimate: the first slot of each pair sends one 16-beat burst with strobes off, the second nothing or, where the masked burst ended first, an exact record, and both cases must occur. The skip and done counters match the records, and the sequence numbers count the masked records too. Spectra 1 to 991 are cut
      - short
 
 export_period_restart is in ``dv/tb/tests_export_ring.cpp`` with the two ring

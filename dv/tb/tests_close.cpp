@@ -73,7 +73,7 @@ void follow_solver(CovBench& bench) {
 // one close of every slot, planned so that every outcome pair not met by the other tests follows
 // another: V solved, U unmapped, S remapped in the window, G remapped at the boundary after the
 // window's last spectrum, C clipped, O overrun
-QH_TEST(close_outcome_pairs, 3800000) {
+QH_TEST(close_outcome_pairs, 2200000) {
   const std::string plan = "VUOVGOUVOOCGUGCSSGVSOGGSUCVCOSCU";
   constexpr uint64_t kShortRemap = 1000;
   const uint64_t spectra = 31 * 32 + 1024 + 4;
@@ -103,6 +103,9 @@ QH_TEST(close_outcome_pairs, 3800000) {
     if (plan[slot] == 'S') remaps[kShortRemap].push_back(slot);
     if (plan[slot] == 'G') remaps[1024 + 32 * slot].push_back(slot);
   }
+  // before the first remap only the first and last spectrum of each window need to be captured
+  for (uint64_t s = 1; s < 960; ++s)
+    if (s % 32 != 0 && s % 32 != 31) bench.aborts[s] = {Abort::early_sos, 1};
   bench.start(SourceRate::nominal_regular, spectra);
   unsigned spare = 32;
   for (const auto& [boundary, slots] : remaps) {

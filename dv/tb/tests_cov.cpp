@@ -65,6 +65,14 @@ void log_records(CovBench& bench) {
   };
 }
 
+// Spectra that only fill windows are cut by an early sos after their first channels, so each takes a
+// few cycles and still counts in the schedule. The first and last spectrum of every window stay whole,
+// so each mark is set on a captured spectrum.
+void cut_filler(CovBench& bench, unsigned period, uint64_t first, uint64_t last, unsigned channels = 1) {
+  for (uint64_t s = first; s <= last; ++s)
+    if (s % period != 0 && s % period != period - 1) bench.aborts[s] = {Abort::early_sos, channels};
+}
+
 // closes in schedule order: slot k closes at kP + mN_int + N_int - 1 and its record follows in the next spectrum
 void check_stagger(CovBench& bench, unsigned nint, unsigned expected_closes) {
   const unsigned period = nint / 32;
@@ -113,6 +121,8 @@ void stagger_run(Harness& h, unsigned nint) {
   CovBench bench(h);
   configure(bench, setup, cov_samples(h, setup, "stagger_" + std::to_string(nint)));
   log_records(bench);
+  // every slot accumulates in every spectrum from one period before the first close
+  cut_filler(bench, period, 1, nint - period - 1);
   bench.start(SourceRate::nominal_regular, setup.spectra);
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
@@ -128,9 +138,9 @@ void stagger_run(Harness& h, unsigned nint) {
 
 }  // namespace
 
-QH_TEST(cov_stagger_1024, 4000000) { stagger_run(h, 1024); }
+QH_TEST(cov_stagger_1024, 2200000) { stagger_run(h, 1024); }
 
-QH_TEST(cov_stagger_1056, 4000000) { stagger_run(h, 1056); }
+QH_TEST(cov_stagger_1056, 2200000) { stagger_run(h, 1056); }
 
 // four slots at one beat a cycle, every accumulator read back exact through the export
 QH_TEST(cov_exact_peak, 1400000) {
@@ -150,7 +160,7 @@ QH_TEST(cov_exact_peak, 1400000) {
 }
 
 // aborts and acm overruns on the start and close spectra of slots 3 and 4
-QH_TEST(cov_lost_marks, 2400000) {
+QH_TEST(cov_lost_marks, 600000) {
   CovSetup setup;
   for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
   setup.spectra = 4 * 32 + 1024 + 2;
@@ -168,6 +178,10 @@ QH_TEST(cov_lost_marks, 2400000) {
     bench.rate_at[lost - 1] = SourceRate::full;
     bench.rate_at[lost] = SourceRate::nominal_regular;
   }
+  // Spectra around the planted losses and from a period before the first close stay whole. The overrun
+  // poll needs about 25 cycles of every spectrum, so the cut ones keep eight channels.
+  cut_filler(bench, 32, 1, 89, 8);
+  cut_filler(bench, 32, 136, 991, 8);
   bench.start(SourceRate::nominal_regular, setup.spectra, true);
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
@@ -177,10 +191,17 @@ QH_TEST(cov_lost_marks, 2400000) {
       fail("no acm overrun at boundary " + std::to_string(lost) + ", so the case was not exercised");
   // the pass may wait for the export of a close met by a start, and any spectrum that wait costs is
   // a counted overrun that the model already follows, so only the planted losses are required here
-  for (const qh_model::Close& close : bench.closes)
-    if ((close.slot == 3 || close.slot == 4) && close.snapshots > 1021)
+  for (const qh_model::Close& close : bench.closes) {
+    if (close.slot != 3 && close.slot != 4) continue;
+    const uint64_t first = close.slot == 3 ? start3 : start4, last = close.slot == 3 ? close3 : close4;
+    unsigned most = 0;
+    for (uint64_t s = first; s <= last; ++s) most += !bench.aborts.count(s) && s != close3 && s != start4;
+    h.log("slot " + std::to_string(close.slot) + " window took " + std::to_string(close.snapshots) +
+          " snapshots, at most " + std::to_string(most));
+    if (close.snapshots > most)
       fail("slot " + std::to_string(close.slot) + " window took " + std::to_string(close.snapshots) +
-           " snapshots in the model, expected at most 1021");
+           " snapshots in the model, expected at most " + std::to_string(most));
+  }
   if (summary.complete != 5) fail("expected 5 complete records, slots 0 to 4");
   final_checks(bench, summary);
 }
@@ -207,7 +228,7 @@ QH_TEST(cov_peak_overrun, 1600000) {
 }
 
 // a truncated record from a stalled write channel, and a skipped export from a held write address
-QH_TEST(cov_export_stall, 1400000) {
+QH_TEST(cov_export_stall, 400000) {
   CovSetup setup;
   setup.slots = {0, 1, 2, 3};
   setup.spectra = 3 * 32 + 1024 + 2;
@@ -218,6 +239,9 @@ QH_TEST(cov_export_stall, 1400000) {
   configure(bench, setup, cov_samples(h, setup, "export_stall"));
   h.axil.write(QH_AW_TIMEOUT, 64);
   log_records(bench);
+  // The cut ends at spectrum 909 because an export read of a row in S2 of the ACM pass depends on the
+  // random write-ready pattern, and with this length seed 1 reaches it (c_read_row_in_s2).
+  cut_filler(bench, 32, 1, 909);
   bench.on_boundary = [&](uint64_t boundary) {
     if (boundary == close0) h.memory.set_stalls(AxiStalls{0, 0, 0.97, 0, 0});
     if (boundary == close0 + 1) h.memory.set_stalls(AxiStalls{});
@@ -237,7 +261,7 @@ QH_TEST(cov_export_stall, 1400000) {
 
 // the write channel almost stopped from slot 0's close until after slot 1's, so slot 1's export
 // comes due while slot 0's record still holds the write side
-QH_TEST(cov_export_busy, 1800000) {
+QH_TEST(cov_export_busy, 400000) {
   CovSetup setup;
   setup.slots = {0, 1, 2, 3};
   setup.spectra = 3 * 32 + 1024 + 2;
@@ -247,6 +271,7 @@ QH_TEST(cov_export_busy, 1800000) {
   CovBench bench(h);
   configure(bench, setup, cov_samples(h, setup, "export_busy"));
   log_records(bench);
+  cut_filler(bench, 32, 1, 991);
   bench.on_boundary = [&](uint64_t boundary) {
     if (boundary == close0) h.memory.set_stalls(AxiStalls{0, 0, 0.999, 0, 0});
     if (boundary == close1 + 4) h.memory.set_stalls(AxiStalls{});
@@ -264,7 +289,7 @@ QH_TEST(cov_export_busy, 1800000) {
 }
 
 // slot 2 moves to another channel and slot 1 is unmapped in mid-window
-QH_TEST(cov_remap_short, 1400000) {
+QH_TEST(cov_remap_short, 350000) {
   CovSetup setup;
   setup.slots = {0, 1, 2, 3};
   setup.spectra = 3 * 32 + 1024 + 2;
@@ -273,6 +298,9 @@ QH_TEST(cov_remap_short, 1400000) {
   configure(bench, setup, cov_samples(h, setup, "remap_short"));
   bench.either_generation = true;
   log_records(bench);
+  // the table writes go into spectrum 599
+  cut_filler(bench, 32, 1, 575);
+  cut_filler(bench, 32, 640, 991);
   bench.start(SourceRate::full, setup.spectra);
 
   if (!bench.wait_boundaries(600, 800000)) fail("stream stalled before spectrum 600");
@@ -296,7 +324,7 @@ QH_TEST(cov_remap_short, 1400000) {
 }
 
 // eight slots mapped and 24 unmapped under a stale limit of 3: unmapped closes are no failures
-QH_TEST(cov_stale_unmapped, 4400000) {
+QH_TEST(cov_stale_unmapped, 1100000) {
   CovSetup setup;
   for (unsigned s = 24; s < 32; ++s) setup.slots.push_back(s);
   setup.stale_limit = 3;
@@ -306,6 +334,10 @@ QH_TEST(cov_stale_unmapped, 4400000) {
   CovBench bench(h);
   configure(bench, setup, cov_samples(h, setup, "stale_unmapped"));
   h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  // slots 24 to 31 close a period apart, and each solve needs the whole spectra up to the next close
+  cut_filler(bench, 32, 1, 1759);
+  cut_filler(bench, 32, 2048, 2783);
+  cut_filler(bench, 32, 3072, 3775);
   bench.start(SourceRate::full, setup.spectra);
   bench.finish();
 
@@ -328,7 +360,7 @@ QH_TEST(cov_stale_unmapped, 4400000) {
 }
 
 // an N_int change in mid-window restarts the schedule with four windows open, under a stale limit of 1
-QH_TEST(cov_restart_open, 2600000) {
+QH_TEST(cov_restart_open, 1600000) {
   CovSetup setup;
   setup.slots = {0, 1, 2, 3};
   setup.stale_limit = 1;
@@ -337,6 +369,8 @@ QH_TEST(cov_restart_open, 2600000) {
   CovBench bench(h);
   configure(bench, setup, cov_samples(h, setup, "restart_open"));
   log_records(bench);
+  // the N_INT write and every window of the new schedule fall in whole spectra
+  cut_filler(bench, 32, 1, 575);
   bench.start(SourceRate::full, setup.spectra);
 
   if (!bench.wait_boundaries(600, 800000)) fail("stream stalled before spectrum 600");

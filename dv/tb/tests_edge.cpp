@@ -28,6 +28,13 @@ bool poll(Harness& h, uint32_t address, const std::function<bool(uint32_t)>& don
   return false;
 }
 
+// Spectra that only fill windows are cut after channel 0 by an early sos, so each takes a few cycles
+// and still counts in the schedule. The first and last spectrum of every window stay whole.
+void cut_filler(CovBench& bench, uint64_t first, uint64_t last) {
+  for (uint64_t s = first; s <= last; ++s)
+    if (s % kPeriod != 0 && s % kPeriod != kPeriod - 1) bench.aborts[s] = {Abort::early_sos, 1};
+}
+
 int uniform(std::mt19937_64& rng, int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); }
 
 Complex nonzero_sample(std::mt19937_64& rng) {
@@ -110,7 +117,7 @@ void check_commit(Harness& h, unsigned bank, const WeightSet& want, const std::s
 // window 0 leaves (a unit vector on input 0) meets a covariance that is zero along it. Column 0 then
 // collapses in the first iteration of the second solve and is replaced in the second. With one
 // column and a tolerance of 2^-8 the first solve converges in iteration 3 and the second in 4.
-QH_TEST(solver_collapse_first_column, 3000000) {
+QH_TEST(solver_collapse_first_column, 1600000) {
   CovBench bench(h);
   const WeightSet quiescent = collapse_weights(h.rng());
   const WeightSet first = cleared(quiescent, 0);
@@ -128,6 +135,9 @@ QH_TEST(solver_collapse_first_column, 3000000) {
   bench.sample = [&inputs](uint64_t spectrum, unsigned channel) {
     return channel == kCollapseChannel && spectrum < inputs.size() ? inputs[spectrum] : Vector{};
   };
+  // Only the first window is cut. The second stays whole, because the solve on its full sums reaches a
+  // branch of qh_mgs_scalar that a shorter window missed.
+  cut_filler(bench, 1, kNint - 2);
 
   // weights and setup
   h.ring.setup(kRingBase, kRingEntries, kWeightBase);
@@ -216,7 +226,7 @@ struct HeaderWatch {
 // awready, in single cycles across the estimate so that one of them counts A's timeout in the
 // cycle A + 1 comes due. Slot 0 and the slot after the last pair are exported freely. The input
 // runs at the nominal rate, because 30 mapped slots overrun the ACM at one beat a cycle.
-QH_TEST(cov_export_timeout_due, 3400000) {
+QH_TEST(cov_export_timeout_due, 2000000) {
   const unsigned pairs = 2 * kSweep + 1;
   const unsigned last_slot = kFirstPair + 2 * pairs;
   const uint64_t spectra = close_boundary(last_slot) + 2;
@@ -251,6 +261,7 @@ QH_TEST(cov_export_timeout_due, 3400000) {
   h.axil.write(QH_SOLVER_MAX_ITER, 1);
   bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
   bench.export_setup(kExportBase, (2u << last_slot) - 1, 1);
+  cut_filler(bench, 1, kNint - kPeriod - 1);
   for (unsigned slot = 0; slot <= last_slot; ++slot) bench.map(export_channel(slot), slot);
   bench.commit_table();
   bench.enable(true);
