@@ -10,7 +10,11 @@ YOSYS ?= yosys
 TOP_F := rtl/qh_top.f
 CHECK_F := rtl/qh_checkers.f
 ASAP7_F := rtl/asap7/models.f
-TB_CFLAGS := -O2 -std=c++17
+TB_CFLAGS := -std=c++17
+# optimization levels go to the model's own make, which leaves the run-once code at -O0
+# LTO lets every assertion inline VerilatedContext::assertCtlGet, which Verilator 5.052 keeps out of line
+TB_OPT := OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto' OPT_SLOW=-O0
+TB_LDFLAGS := -flto=$(JOBS)
 SIM_FLAGS := --assert --x-assign unique --x-initial unique
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
@@ -53,6 +57,7 @@ TOP_BIN := $(BUILD)/top/obj/Vqh_top
 $(TOP_BIN): FORCE
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) --cc --exe --build -Wno-fatal $(SIM_FLAGS) -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" \
+	  -MAKEFLAGS "$(TB_OPT)" -LDFLAGS "$(TB_LDFLAGS)" \
 	  --top-module qh_top -f $(TOP_F) -f $(CHECK_F) -f dv/tb/files.f \
 	  -Mdir $(BUILD)/top/obj -o Vqh_top >$(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
@@ -182,6 +187,7 @@ coverage: $(COVER_TOP) $(addprefix $(COVER)/unit/,$(addsuffix /coverage.dat,$(UN
 $(COVER_TOP): FORCE
 	mkdir -p $(COVER)/top
 	$(VERILATOR) --cc --exe --build -Wno-fatal $(SIM_FLAGS) $(COVER_FLAGS) -j $(JOBS) -CFLAGS "$(TB_CFLAGS)" \
+	  -MAKEFLAGS "$(TB_OPT)" -LDFLAGS "$(TB_LDFLAGS)" \
 	  --top-module qh_top -f $(TOP_F) -f $(CHECK_F) -f dv/tb/files.f \
 	  dv/coverage/qh_coverage_dump.sv dv/coverage/qh_coverage_dump.cpp \
 	  -Mdir $(COVER)/top/obj -o Vqh_top >$(COVER)/top/build.log 2>&1 \
