@@ -74,15 +74,19 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched`` and ten sub-units of ``qh_bf``, ``qh_acm`` and
-       ``qh_mvu`` meet every layout criterion with the present config and
-       SDC. The units ``qh_dma``, ``qh_bfp``, ``qh_mgs``, ``qh_proj`` and
-       ``qh_ingest``, the ``qh_regs`` and ``qh_wstore`` sub-units and the
-       other sub-units of ``qh_bf``, ``qh_acm`` and ``qh_mvu`` have not
-       finished layout, so the block is not yet a release. The earlier
-       results of ``qh_sched``, ``qh_dma`` and ``qh_regs`` were taken with
-       the port delays from the ideal clock edge and on older RTL, and are
-       superseded. ``wstore_read`` stopped in pin placement before the
+     - ``qh_sched``, ``qh_dma`` and ten sub-units of ``qh_bf``, ``qh_acm``
+       and ``qh_mvu`` meet every layout criterion with the present config and
+       SDC. The units ``qh_bfp``, ``qh_mgs``, ``qh_proj`` and ``qh_ingest``,
+       the ``qh_regs`` and ``qh_wstore`` sub-units and the other sub-units of
+       ``qh_bf``, ``qh_acm`` and ``qh_mvu`` have not finished layout, so the
+       block is not yet a release. The earlier results of ``qh_regs`` were
+       taken with the port delays from the ideal clock edge and on older RTL,
+       and are superseded. ``wstore_row`` reached detailed routing with the
+       lower utilization of the designs with many ports, and its router was
+       stopped by the kernel's out-of-memory killer at 10.6 GB while
+       simulation builds shared the machine, so it must run with little else
+       beside it. ``bf_out`` was still in detailed routing when the last
+       session ended. ``wstore_read`` stopped in pin placement before the
        config gave the designs with many ports a lower utilization, and has
        not run again. ``mvu_file`` (44,432 cells), ``qh_proj`` and
        ``qh_ingest`` are past the 40,000-cell line and are planned whole.
@@ -166,9 +170,29 @@ Weaknesses
        ``make elab``.
    * - Test wall-clock limit under load
      - ``scripts/run_tests`` stops a test after 900 s of wall-clock time. On
-       a machine with a load average near 30, ``cov_stale_unmapped`` (about
-       2 minutes alone) reached that limit once. A heavily loaded CI machine
-       can fail a long test this way.
+       a machine with a load average near 30, ``cov_stale_unmapped`` (then
+       about 2 minutes alone, now about 16 s of CPU with its filler spectra
+       cut) reached that limit once. A heavily loaded CI machine can fail a
+       long test this way.
+   * - Export read in stage S2 reached by chance
+     - The cover point ``c_read_row_in_s2`` is reached only by
+       ``cov_export_stall``, through its random write-ready pattern. The test
+       reached it by chance before its filler spectra were cut, and the cut
+       length (spectrum 909) was chosen so that seed 1 still reaches it. A
+       change of that test's stimulus can lose the point, which
+       ``make coverage`` then reports.
+   * - Output check after a run of drops
+     - After dropped spectra, the testbench's output check takes the first
+       expected spectrum that matches the delivered one. Where several
+       expected spectra are identical, it can pair the delivered spectrum with
+       the wrong one and report a missing drop flag. ``stress_remap_during_solve``
+       keeps an interferer on channel 30 of its cut spectra to keep them
+       distinct.
+   * - Hit counts of forked runs
+     - The solver tests that fork their first run write one coverage file
+       from each process, so the merged hit counts of the points reached
+       before the fork are counted twice. Whether a point is hit is not
+       affected.
    * - Stale revert and commit at one boundary
      - The interface document gives the outcome when a stale revert and a
        commit of one slot meet at one boundary, but no top-level test

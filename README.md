@@ -60,14 +60,18 @@ takes the `make synth` netlist through reset from X in Icarus and through
 the short top-level test `beam_unloaded_zero` in Verilator.
 
 The test command of this repository is `make ci` (lint, elab, coverage with
-its cover point report, formal side by side with the 4,096-spectrum runs of
-`make test-long`, and the mutants of the units in `dv/mutants/ci_units`),
-which `.ci/run`
-calls after installing what is missing.
+its cover point report, formal, the 4,096-spectrum runs of `make test-long`
+and the mutants of the units in `dv/mutants/ci_units`), which `.ci/run`
+calls after installing what is missing. Its stages share one pool of `JOBS`
+make job slots, one for each core by default, and the top-level runs start
+longest first. It prints the wall and processor time of each stage and of
+each top-level run.
 
 The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
-SymbiYosys, a C++17 compiler, Python 3 with NumPy and, for synthesis, the
-OpenROAD flow scripts with the ASAP7 platform.
+SymbiYosys, a C++17 compiler with link-time optimization, ccache, Python 3
+with NumPy and, for synthesis, the OpenROAD flow scripts with the ASAP7
+platform. The Verilator builds compile through ccache where it is
+installed, with the cache in `build/ccache`.
 
 ## Measured results
 
@@ -105,7 +109,7 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
 and its reasons are in the synthesis document, section Layout). The port
 delays are taken from the clock at a flop of the design, so that port paths
-see the clock tree's insertion delay at both ends as on the chip. Eleven
+see the clock tree's insertion delay at both ends as on the chip. Twelve
 designs have been laid out with this SDC and meet every criterion. The other
 units and sub-units have not finished layout, so the block is not yet a
 release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
@@ -123,6 +127,7 @@ design of the plan has its report.
 | qh_acm_entry | sub-unit of qh_acm | 5,011 | 5,966 of 5,966 | 0 | +65.8 ps | +11.9 ps | `make pnr` |
 | qh_mvu_datapath | sub-unit of qh_mvu | 6,713 | 8,165 of 8,165 | 0 | +190.6 ps | +0.0 ps | `make pnr` |
 | qh_bf_acc | sub-unit of qh_bf | 8,260 | 8,715 of 8,715 | 0 | +325.0 ps | +23.8 ps | `make pnr` |
+| qh_dma | whole | 10,394 | 12,651 of 12,651 | 0 | +97.3 ps | +0.0 ps | `make pnr` |
 | qh_sched | whole | 12,180 | 13,471 of 13,471 | 0 | +81.6 ps | +28.4 ps | `make pnr` |
 
 Input hold at BC is met in every design above, with the SDC's 20 ps minimum
