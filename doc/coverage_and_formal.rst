@@ -125,8 +125,9 @@ total                 86     43   3             40
 Formal verification
 -------------------
 
-``make formal`` runs every task below with SymbiYosys, one after the other, and
-fails unless each one ends in ``PASS``. A task that times out
+``make formal`` runs every task below with SymbiYosys, each as its own make
+job, so that the tasks run side by side under ``make -j``, and it fails unless
+each one ends in ``PASS``. A task that times out
 (``FORMAL_TIMEOUT``, 900 s) fails. The sources are read with ``read_slang``, so
 the properties are immediate assertions in a formal-only wrapper
 (``dv/formal/qh_*_formal.sv``). Every wrapper holds the design in reset in the

@@ -12,7 +12,9 @@ fails a test that hangs. A stated target that a test measures is printed as a
 ``MEASURED`` line with its target, and a missed target fails the test.
 
 The binary takes ``--test NAME --seed N``, and ``--list`` prints the registered
-tests. ``dv/tb/tests.list`` holds the tests and seeds that ``make test`` runs.
+tests. ``--list-cycles`` prints each one with its watchdog cycles, by which
+``scripts/run_tests`` starts the longest runs first. ``dv/tb/tests.list``
+holds the tests and seeds that ``make test`` runs.
 
 Testbench
 ---------
