@@ -90,6 +90,11 @@ Checks not run or not in CI
        config gave the designs with many ports a lower utilization, and has
        not run again. ``mvu_file`` (44,432 cells), ``qh_proj`` and
        ``qh_ingest`` are past the 40,000-cell line and are planned whole.
+   * - ``make ci`` run time
+     - ``.ci/run`` from a clean clone took 91 minutes on two cores, on the
+       tree before the LTO build and the cut covariance tests, and its first
+       16 minutes shared the two cores with another run. The run on eight idle
+       cores, which aims at about 30 minutes, has not been measured.
    * - ``make synth`` run time
      - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
        the units kept as modules, and 83 minutes on the present RTL on a
