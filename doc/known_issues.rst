@@ -74,19 +74,19 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched``, ``qh_dma`` and ten sub-units of ``qh_bf``, ``qh_acm``
-       and ``qh_mvu`` meet every layout criterion with the present config and
-       SDC. The units ``qh_bfp``, ``qh_mgs``, ``qh_proj`` and ``qh_ingest``,
-       the ``qh_regs`` and ``qh_wstore`` sub-units and the other sub-units of
-       ``qh_bf``, ``qh_acm`` and ``qh_mvu`` have not finished layout, so the
+     - ``qh_sched``, ``qh_dma``, the five sub-units of ``qh_bf`` and six
+       sub-units of ``qh_acm`` and ``qh_mvu`` meet every layout criterion with
+       the present config and SDC. The units ``qh_bfp``, ``qh_mgs``,
+       ``qh_proj`` and ``qh_ingest``, the ``qh_regs`` and ``qh_wstore``
+       sub-units and the other sub-units of ``qh_acm`` and ``qh_mvu`` have
+       not finished layout, so the
        block is not yet a release. The earlier results of ``qh_regs`` were
        taken with the port delays from the ideal clock edge and on older RTL,
        and are superseded. ``wstore_row`` reached detailed routing with the
        lower utilization of the designs with many ports, and its router was
        stopped by the kernel's out-of-memory killer at 10.6 GB while
        simulation builds shared the machine, so it must run with little else
-       beside it. ``bf_out`` was still in detailed routing when the last
-       session ended. ``wstore_read`` stopped in pin placement before the
+       beside it. ``wstore_read`` stopped in pin placement before the
        config gave the designs with many ports a lower utilization, and has
        not run again. ``mvu_file`` (44,432 cells), ``qh_proj`` and
        ``qh_ingest`` are past the 40,000-cell line and are planned whole.

@@ -432,14 +432,15 @@ qh_mvu_seq      4,136  5,953  0        0   +177.5   +60.2   +460.1   +34.5   +34
 qh_acm_entry    5,011  5,966  0        0   +65.8    +4.2    +663.0   +11.9   +11.9         met
 qh_mvu_datapath 6,713  8,165  0        0   +190.6   +0.0    +436.8   +0.0    +0.0          met
 qh_bf_acc       8,260  8,715  0        0   +325.0   +29.0   +779.7   +23.8   +23.8         met
+qh_bf_out       9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34.5         met
 qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.0          met
 qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
 Every design in the table meets every layout criterion, on the present RTL.
 Each sub-unit took 10 to 45 minutes on the shared machine, ``qh_sched``
-50 minutes, and ``qh_dma`` 3.6 hours on a machine loaded by three layouts and
-several simulation builds. A hold slack of +0.0 ps
+50 minutes, and ``qh_dma`` 3.6 hours and ``qh_bf_out`` 4.5 hours on a
+machine loaded by three layouts and several simulation builds. A hold slack of +0.0 ps
 belongs to a port-to-port path with no cell, such as ``seq_ctl`` to
 ``lane_ctl`` in ``qh_mvu_datapath`` or ``m_axi_rdata`` to ``wload.st_data``
 in ``qh_dma``, where the 20 ps minimum input delay and the -20 ps minimum
@@ -591,7 +592,7 @@ passed:
 - ``make pnr`` of every design not in the layout table above: the units
   ``qh_bfp``, ``qh_mgs``, ``qh_proj`` and
   ``qh_ingest``, and the sub-units ``regs_control``, ``regs_results``,
-  ``bf_out``, ``wstore_read``, ``wstore_row``, ``wstore_ram``,
+  ``wstore_read``, ``wstore_row``, ``wstore_ram``,
   ``wstore_host``, ``wstore_bank``, ``wstore_stage``, ``acm_rdport``,
   ``acm_ctrl``, ``mvu_lane`` and ``mvu_file``.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
