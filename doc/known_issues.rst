@@ -93,8 +93,8 @@ Checks not run or not in CI
    * - ``make ci`` run time
      - ``.ci/run`` from a clean clone took 91 minutes on two cores, on the
        tree before the LTO build and the cut covariance tests, and its first
-       16 minutes shared the two cores with another run. The run on eight idle
-       cores, which aims at about 30 minutes, has not been measured.
+       16 minutes shared the two cores with another run. On eight idle cores
+       it took 16 minutes, which meets the aim of about 30.
    * - ``make synth`` run time
      - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
        the units kept as modules, and 83 minutes on the present RTL on a
