@@ -3,8 +3,7 @@ Quahog-RFI interface
 
 The block is seen through a sample stream in, a beam stream out, an AXI4-Lite
 register port and an AXI4 master for weight loads, covariance export and
-statistics records. This document gives everything seen at those ports and in
-the registers.
+statistics records.
 
 Ports
 -----
@@ -37,15 +36,17 @@ Reset
 
 While ``rst_n`` is low no port accepts a transfer and every valid and ready
 output is low. ``irq`` is a register and is low from the first clock edge with
-``rst_n`` low. In the first cycle after ``rst_n`` rises every
-port accepts a transfer. Reset clears every register, counter and table, every
-channel becomes unloaded, every slot unmapped, and the output FIFO empty.
-Anything in flight is lost: an AXI burst under way is abandoned without its
-remaining beats, so the system must reset the interconnect with the block.
-Reset leaves the weight RAMs as they were (quiescent sets, projected banks and
-bank shift words), and the memory windows read back those contents. No channel
-uses them again until its weights are loaded or a commit writes its slot's
-bank.
+``rst_n`` low. In the first cycle after ``rst_n`` rises every port accepts a
+transfer.
+
+Reset clears every register, counter and table and empties the output FIFO.
+Every channel becomes unloaded, and every slot is unmapped and on quiescent
+weights, with bank 0 active and no warm start. Anything in flight is lost. An
+AXI burst under way is abandoned without its remaining beats, so the system
+must reset the interconnect with the block. Reset leaves the weight RAMs as
+they were (quiescent sets, projected banks and bank shift words), and the
+memory windows read back those contents. No channel uses them again until its
+weights are loaded or a commit writes its slot's bank.
 
 Input stream
 ------------
@@ -164,8 +165,12 @@ Registers
 
 The register page runs from 0x00000 to 0x00FFF. C offsets, field masks and
 shifts are given in the register header ``sw/qh_regs.h``, which names every
-register ``QH_<name>`` and every field ``QH_<register>_<field>_MASK`` and
-``_SHIFT``. Bits not listed read as zero and are ignored on write.
+register ``QH_<name>`` and every field narrower than 32 bits
+``QH_<register>_<field>_MASK`` and ``_SHIFT``. The bits shared by
+``IRQ_STATUS`` and ``IRQ_ENABLE`` are named ``QH_IRQ_<field>``, and the
+register arrays are given as functions of the index (``QH_CLIP_COUNT(input)``,
+``QH_SLOT_STATUS(slot)``, ``QH_SLOT_RESULT(slot)``). Bits not listed read as
+zero and are ignored on write.
 
 Access types are RW (read and write), RO (read only, a write returns SLVERR),
 W1C (write one to clear), WC (a write of any value clears) and WO (writes have
@@ -242,10 +247,13 @@ offset  name             access reset fields
 0x050   SOLVER_ALPHA     RW     0     VALUE (15:0)
 ======= ================ ====== ===== ==============
 
-``SOLVER_COLUMNS`` accepts 1 to 4, and any other value returns SLVERR. The
-numeric meaning of the other fields is given in the specification, section
-Solve and commit, and its solver sections. The five values are sampled when a
-solve starts, so a change affects the next solve.
+``SOLVER_COLUMNS`` accepts 1 to 4, and any other value returns SLVERR. A
+``SOLVER_MAX_ITER`` of 0 acts as 1. ``SOLVER_TOLERANCE`` and
+``SOLVER_COLLAPSE`` are unsigned fractions in units of 2^-16, and
+``SOLVER_ALPHA`` is unsigned 8.8. Their use in the iteration and the rank
+decision is given in the solver unit document, section Solver parameters. The
+five values are sampled when a solve starts, so a change affects the next
+solve.
 
 Slot table
 ~~~~~~~~~~
@@ -266,11 +274,12 @@ ignored. A write that would map a second channel to one slot is rejected by
 the table and sets ``TABLE_STATUS.REJECT``, which stays set until cleared. A
 rejection that the table reports within three cycles of its write strobe is
 visible to a status read issued after the write response. A rejection in the
-cycle that a write of one clears the flag leaves it set. A write of ``TABLE_COMMIT`` with GO set
-requests that the shadow becomes active at the next spectrum boundary, and
-``TABLE_STATUS.PENDING`` is high until it has. ``TABLE_READ`` returns the
-entry of the channel selected by ``TABLE_READ_SELECT``, from the shadow copy
-when SHADOW is set and from the active copy otherwise.
+cycle that a write of one clears the flag leaves it set. A write of
+``TABLE_COMMIT`` with GO set requests that the shadow becomes active at the
+next spectrum boundary, and ``TABLE_STATUS.PENDING`` is high until it has.
+``TABLE_READ`` returns the entry of the channel selected by
+``TABLE_READ_SELECT``, from the shadow copy when SHADOW is set and from the
+active copy otherwise.
 
 Clip counters
 ~~~~~~~~~~~~~
@@ -432,29 +441,11 @@ on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
 behaviour is given in section Host memory below.
 
-Memory windows
-~~~~~~~~~~~~~~
-
-=================== ================== ======
-range               contents           access
-=================== ================== ======
-0x40000 to 0x7FFFF  quiescent weights  RO
-0x80000 to 0x8FFFF  projected weights  RO
-0x90000 to 0x903FF  shift table        RO
-0x90400 to 0x904FF  bank shift words   RO
-0xA0000 to 0xA3FFF  warm-start Q       RO
-=================== ================== ======
-
-The word layout of each window is given in the specification, section Host
-address map.
-
 Host address map
 ----------------
 
-The AXI4-Lite port decodes a 20-bit byte address. Every access is a 32-bit
-word. Reads of the memory windows wait for a free RAM cycle, so their latency
-varies. Writes to the memory windows, and accesses to unmapped addresses,
-return SLVERR.
+The table gives the ranges of the 20-bit byte address. Every other address
+is unmapped, and the memory windows are read only.
 
 =================== ===================== ====================================
 range               contents              word at offset
@@ -468,26 +459,15 @@ range               contents              word at offset
 =================== ===================== ====================================
 
 A weight reads as real part in bits 11:0 and imaginary part in bits 27:16, sign
-extended to bits 15:12 and 31:28. A warm-start Q element reads as 16+16.
-
-Counters and interrupts
------------------------
-
-Every event counter is 32 bits and saturates at 2^32 - 1. A write of any value
-to a counter clears it. When an event reaches a counter in the cycle a clear
-takes effect, the counter reads 1 afterwards. Interrupt status bits are set by
-events and cleared by writing one. An event in the cycle its bit is cleared
-leaves the bit set. ``irq`` is high while any enabled status bit is set.
-
-Out of reset every slot is unmapped, uses quiescent weights, has bank 0 active
-and has no warm start. The warm-start window reads the stored Q of a slot
-whether or not it is valid.
+extended to bits 15:12 and 31:28. A warm-start Q element reads as 16+16. The
+warm-start window reads the stored Q of a slot whether or not it is valid.
 
 Host memory
 -----------
 
 The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
-4 KB boundary, ID 0 for weight-load reads and ID 1 for covariance and statistics writes.
+4 KB boundary, ID 0 for weight-load reads and ID 1 for covariance and
+statistics writes.
 
 Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
 Bits 39:0 of the first 64-bit word are the address of the channel's weight set
@@ -495,6 +475,7 @@ and bits 7:0 of the second word are the channel. Address bits 2:0 are ignored,
 because a weight set is 8-byte aligned, and so are bits 63:40 of the first word
 and bits 63:8 of the second. The 1032-byte layout of a weight set is given in
 the specification, section Weights.
+
 The ring holds ``RING_SIZE`` entries. The host advances ``RING_TAIL`` past the
 entries it has written and the block advances ``RING_HEAD`` past each entry
 whose group has been handed to the weight store. Enabling the ring sets
@@ -524,18 +505,20 @@ every slot, also when the value is unchanged), at a write of
 ``EXPORT_ENABLE`` that sets the slot's bit from clear, and at each close that
 is due, whether its export is written or skipped. A close that meets such a
 write is the first close of the new count and is judged against the new
-period, so it is due only when that period is 0 or 1. The header's generation
-is the window's. The sequence number is global
-and is used up by every record that is started on the bus, including one whose
-first address timed out. A truncated record has status bit 0 clear and bit 1
-set, and it counts as done as well as truncated. An export that is due while the write
-side is busy is skipped and counted. If the first burst address is not accepted
-within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
-that burst is then sent with write strobes off, and the export is skipped and
-counted with no further burst. If the ACM's next pass reaches the slot before
-every row has been read, the remaining beats go out with strobes off and the
-status beat marks the record truncated. A write response other than OKAY is
-counted and raises an interrupt.
+period, so it is due only when that period is 0 or 1.
+
+The header's generation is the window's. The sequence number is shared by all
+slots and is used up by every record that is started on the bus, including one
+whose first address timed out. A truncated record has status bit 0 clear and
+bit 1 set, and it counts as done as well as truncated. An export that is due
+while the write side is busy is skipped and counted. If the first burst
+address is not accepted within ``AW_TIMEOUT`` cycles, the address is still
+held until it is accepted, that burst is then sent with write strobes off, and
+the export is skipped and counted with no further burst. An ``AW_TIMEOUT`` of
+0 disables the timeout, so the record waits for its address. If the ACM's next
+pass reaches the slot before every row has been read, the remaining beats go
+out with strobes off and the status beat marks the record truncated. A write
+response other than OKAY is counted and raises an interrupt.
 
 Statistics records
 ~~~~~~~~~~~~~~~~~~
@@ -543,9 +526,10 @@ Statistics records
 While ``STATS_PERIOD`` is not zero, a statistics record comes due at every
 ``STATS_PERIOD``-th spectrum boundary, counted from the cycle in which the
 latest write of ``STATS_PERIOD`` takes effect, a write of the value already in
-force included. A boundary in that cycle belongs to the new count. Writing 0 stops further records, and a record already on the
-bus is finished. Every record is written to the same place, ``STATS_BASE``,
-so software copies a record out before the next one is due.
+force included. A boundary in that cycle belongs to the new count. Writing 0
+stops further records, and a record already on the bus is finished. Every
+record is written to the same place, ``STATS_BASE``, so software copies a
+record out before the next one is due.
 
 The record is captured at the boundary that makes it due, accepted on
 ``s_axis`` in cycle A. The counter and clip-counter fields hold what a read
@@ -615,7 +599,9 @@ table write and the boundary that applies    the write lands in the shadow after
 a committed shadow                           waits for the next commit
 table commit in the cycle of an sos          the commit applies at the next sos
 AXI4-Lite read and write of one register     either order, the read returns the old or new value
-host memory-window read and BF weight read   the BF read wins, the host read waits for a free cycle
+host memory-window read and any other user   the other user wins, and the host read waits for a
+of that RAM (BF weight read, projector,      free cycle
+weight-load group, solver)
 weight-load group and ingest inside the      the group waits until the channel's four beats have
 channel                                      passed, so each spectrum sees all old or all new
 weight-load group and the projector lock     the group waits until the projector's last quiescent

@@ -11,9 +11,7 @@ at the next spectrum boundary.
 
 The block runs on one clock, ``clk``, at 600 MHz, with one synchronous
 active-low reset, ``rst_n``. There is no second clock domain, so every reset is
-a whole-block reset. While ``rst_n`` is low no port accepts a transfer and every
-valid and ready output is low. In the first cycle after ``rst_n`` rises every
-port accepts a transfer.
+a whole-block reset.
 
 Conventions
 -----------
@@ -115,21 +113,26 @@ slot's latest close is still reading rows, for at most 1,024 cycles from the
 close. Normally the next write to the slot comes a spectrum later and finds
 the export done. When a close and a start are pending together, the wait falls
 inside the pass and can cost an ACM overrun at the next boundary, but the
-export record stays complete. After a close the slot's 33 rows stay readable until the next pass writes the
-slot. A read after that returns the stale flag.
+export record stays complete. After a close the slot's 33 rows stay readable
+until the next pass writes the slot. A read after that returns the stale flag.
 
 Solve and commit
 ----------------
 
-At a close ``qh_sched`` applies these rules in order, and each outcome is
-counted: an unmapped slot, or a window whose generation differs from the slot's
-current generation or that is otherwise short, is not solved; a window whose
-clipped-snapshot count exceeds the clip limit is not solved; a close that finds
-the solver busy is an overrun and is not solved. Every outcome other than
-solved and unmapped raises the slot's consecutive-failure count, and an
-applied commit clears it. When the count reaches the stale limit (a limit of zero
-disables the rule), the slot returns to quiescent weights at the next boundary
-and the stale interrupt is raised.
+At a close ``qh_sched`` applies these rules in order and counts each outcome:
+
+1. A close of an unmapped slot is not solved (unmapped).
+2. A window whose generation differs from the slot's current generation, or
+   that is otherwise short, is not solved (short).
+3. A window whose clipped-snapshot count exceeds the clip limit is not solved
+   (clipped).
+4. A close that finds the solver busy is not solved (overrun).
+5. Any other close is solved.
+
+Every outcome other than solved and unmapped raises the slot's
+consecutive-failure count, and an applied commit clears it. When the count
+reaches the stale limit (a limit of zero disables the rule), the slot returns
+to quiescent weights at the next boundary and the stale interrupt is raised.
 
 A solve runs ``qh_bfp`` (block floating point), ``qh_mgs`` (subspace) and
 ``qh_proj`` (projection) in turn, and the solver is busy from the close until
