@@ -39,9 +39,11 @@ branches    both arms of every ``if`` and ``?:`` (Verilator's branch points)
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage`` in the CI run, on the whole test list and
-every unit testbench, all passing. The unit ``common`` holds ``qh_fifo``, the
-RAM wrappers, the constant tables and ``qh_top``.
+Measured with ``make coverage`` in an early CI run, on the whole test list and
+every unit testbench of that time, all passing. Later CI runs, with more tests,
+gave slightly higher totals, and the README gives the latest ones (section
+Measured results). The unit ``common`` holds ``qh_fifo``, the RAM wrappers, the
+constant tables and ``qh_top``.
 
 =========== ============ ======== ============ ========
 unit        lines hit    lines    branches hit branches
@@ -93,8 +95,8 @@ status       ``hit``, ``waived:`` and the reason from the waiver file, or
 
 A count is a number of cycles and not of events, so a condition that lasts,
 such as a commit pending while a refused spectrum is discarded, adds one for
-every cycle. The unit file lists bind the ACM, ingest and solver checkers as
-well, so their points also count in the unit testbenches. The points of
+every cycle. The unit file lists bind the ACM, BF, ingest and solver checkers
+as well, so their points also count in the unit testbenches. The points of
 ``qh_top_checker`` count in the top-level tests alone.
 
 ``dv/coverage/cover_waivers.txt`` lists the points that may stay unhit, one a
@@ -108,19 +110,20 @@ point that is not in the database, when the database holds no cover point, and
 when one label is used at two places. A waived point that is hit is printed as
 ``hit (waiver can go)`` and does not fail the target.
 
-In one run of ``make coverage JOBS=2`` on the whole test list and every unit
-testbench, all passing, the points came out as below. The same run gave the
-line and branch figures in the table above.
+The checkers hold the points below. The waiver file lists the three
+unreachable points and no point without a test. The hit count of the latest CI
+run is given in the README, section Measured results.
 
-===================== ====== ==== ============= ===========
-checker               points hit  unreachable   no test yet
-===================== ====== ==== ============= ===========
-``qh_acm_checker``    4      4    0             0
-``qh_ingest_checker`` 12     9    3             0
-``qh_mgs_checker``    11     10   0             1
-``qh_top_checker``    59     20   0             39
-total                 86     43   3             40
-===================== ====== ==== ============= ===========
+===================== ====== =====================
+checker               points waived as unreachable
+===================== ====== =====================
+``qh_acm_checker``    4      0
+``qh_bf_checker``     1      0
+``qh_ingest_checker`` 12     3
+``qh_mgs_checker``    11     0
+``qh_top_checker``    61     0
+total                 89     3
+===================== ====== =====================
 
 Formal verification
 -------------------
@@ -203,7 +206,8 @@ under heavy load took 788 s, close to the 900 s time-out.
      - reached at step 21 of 40, both covers
      - 9 s
 
-The whole flow took 10 min 14 s.
+The first version of the flow, which ran the tasks one after another, took
+10 min 14 s in all.
 
 The proofs were checked against faults applied to copies of the RTL. A
 read pointer that wraps at a power of two instead of at Depth (``qh_fifo`` at
@@ -253,7 +257,8 @@ The task ``axi`` leaves the AXI slave, the close events, the export settings,
 the statistics due strobe and beat data, and the accumulator read grant free,
 so covariance and statistics records share the write channel as they do in
 the design. Write responses come only for finished bursts and accumulator
-reads answer ``AccReadLatency`` cycles after a grant. It proves that ``awvalid``, ``awaddr`` and ``awlen`` hold until ``awready``, that
+reads answer ``AccReadLatency`` cycles after a grant. It proves that
+``awvalid``, ``awaddr`` and ``awlen`` hold until ``awready``, that
 ``wvalid``, ``wdata``, ``wstrb`` and ``wlast`` hold until ``wready``, that
 ``awlen`` stays below 16, that no write beat comes before its address, that at
 most two addresses are ahead of the data, and that ``wlast`` is asserted on the
@@ -356,13 +361,13 @@ its own copy of the RTL and the bench, and its own build.
 
 A fault usually changes one or two of the C++ files that Verilator writes, so
 the builds compile through ccache, with the cache in ``build/mutants/ccache``
-and the paths below ``build/mutants`` taken as relative. Verilator is run
-with ``--output-groups 0``, because by default it concatenates its files into
-one per build job, and with one job that file holds nearly the whole model.
-The generated code is the same either way. A fault that changes the model
-header (m01, m20 and m25 in the table) compiles the whole model again. Without ccache the script says so and
-compiles every build in full. The cache starts empty in each CI run, so the
-baselines are always compiled in full there.
+and the paths below ``build/mutants`` taken as relative. Verilator is run with
+``--output-groups 0``, because by default it concatenates its files into one
+per build job, and with one job that file holds nearly the whole model. The
+generated code is the same either way. A fault that changes the model header
+(m01, m20 and m25 in the table) compiles the whole model again. Without ccache
+the script says so and compiles every build in full. The cache starts empty in
+each CI run, so the baselines are always compiled in full there.
 
 Every mutation build, the baselines included, compiles the model at ``-O1``.
 ``make test`` uses ``-O2`` for ``qh_top`` and the solver bench, and ``-Os``

@@ -1,16 +1,16 @@
 Known issues
 ============
 
-Each line below is a target not yet met or not yet measured, a failing test,
-or a weakness found by reasoning or by a probe. None of them fails CI. Each is
-kept until it is fixed. Every feature of the first release is built.
+Every feature of the first release is built. The targets not yet met or not
+yet measured, the failing tests and the weaknesses found by reasoning or by a
+probe are listed here until they are fixed, and none of them fails CI.
 
 Failing tests
 -------------
 
 The 4,096-spectrum runs hold the suppression target for every beam and every
 interferer on its own, measured from the committed bank read back over the
-memory window. The four runs below miss it in some cells and are listed as
+memory window. The five runs below miss it in some cells and are listed as
 known failures in ``dv/tb/tests_long.list``. In every one the double-precision
 projector built on numpy.linalg.eigh misses the same worst cell before any
 rounding, because the estimate from 4,096 snapshots leaves a residual that is
@@ -59,10 +59,10 @@ uses the full 12 bits at shift 0, the projector cannot lower the shift
 further and saturates the parts that outgrow 12 bits, as the solver unit
 document gives under Requantization. With full-scale weights at shift 0 on
 beams 0 to 3 the test sees 2^-4.4, where beams 4 to 7 at shift 1 reach
-2^-14.0. A quiescent beam with a shift of 3 or more, or with weights at most 2^-3 of
-full scale, always has that headroom. A fix needs a shift below 0 in
-the beamformer or a beam scaled whole at the cost of its gain, and neither
-is built.
+2^-14.0. A quiescent beam with a shift of 3 or more, or with weights at most
+2^-3 of full scale, always has that headroom. A fix needs a shift below 0 in
+the beamformer or a beam scaled whole at the cost of its gain, and neither is
+built.
 
 Checks not run or not in CI
 ---------------------------

@@ -64,8 +64,9 @@ counts, the spectra as ingest saw them (completed channels and whether the
 spectrum was aborted), the channel-to-slot table with its shadow, pending commit
 and slot generations, and the history of weight sets of every channel. Beams are
 computed as y_b = sum of conj(w_bi) x_i with the shift, round-half-up and
-saturation rule of the specification, and packed four beats to a channel. Weight
-sets and descriptors are converted to and from their host memory formats.
+saturation rule of the interface document, and packed four beats to a channel.
+Weight sets and descriptors are converted to and from their host memory
+formats.
 
 Output check
 ------------
@@ -145,7 +146,7 @@ Tests
      - a nulled channel reloaded with weights four times larger and shifts two larger runs on its projected bank and bank shift until the next commit, and its first commit meets whole-spectrum drops with every spectrum on one bank per channel. Up to spectrum 1,000 only the first and the last spectrum of each 32-spectrum period are whole and the others end after channel 0, and ready is held low from the close until the commit applies, so the run takes about 200,000 cycles instead of 1.15 million and the commit meets a refused spectrum in every seed. It makes the same checks and reaches ``c_drop_commit_pending`` as before
      - spectra on the bank after the reload, 25
    * - slot_table_boundary
-     - a commit in mid spectrum leaves the active table, generation and PENDING unchanged until the next sos, which applies it once; a move of one channel and a new channel remap both slots at one boundary
+     - a commit in mid spectrum leaves the active table, generation and PENDING unchanged until the next sos, which applies it once, and a move of one channel and a new channel remap both slots at one boundary
      - commit boundaries, 1
    * - slot_duplicate_reject
      - a second channel on a slot is rejected and flagged without changing the shadow, the flag holds until cleared, a same-channel rewrite and a freed slot pass
@@ -265,15 +266,15 @@ interferer in a -30 dB sidelobe cannot be suppressed by 40 dB even in double
 precision.
 
 ``dv/ref/qh_projector.py evaluate`` builds R from the window's exact sums,
-takes Q from ``numpy.linalg.eigh`` with the specification's rank rule
-(sigma^2 = (trace - sum of the top d eigenvalues)/(32 - d), rank = eigenvalues
-above 0 and above alpha sigma^2), and projects the quiescent weights. The committed weights are the projected bank
-read back over the memory window, scaled by its bank shifts. It prints per beam
-the look-direction gain of the solver and of the reference, and for every
-interferer its power in the beam with the committed weights over its power
-with the quiescent weights, beside the same ratio for the reference.
-||Q^H w'|| is computed from the same read-back weights against ||w|| scaled by
-the channel shift, with Q from the reference subspace.
+takes Q from ``numpy.linalg.eigh`` with the solver's rank rule (sigma^2 =
+(trace - sum of the top d eigenvalues)/(32 - d), rank = eigenvalues above 0 and
+above alpha sigma^2), and projects the quiescent weights. The committed weights
+are the projected bank read back over the memory window, scaled by its bank
+shifts. It prints per beam the look-direction gain of the solver and of the
+reference, and for every interferer its power in the beam with the committed
+weights over its power with the quiescent weights, beside the same ratio for
+the reference. ||Q^H w'|| is computed from the same read-back weights against
+||w|| scaled by the channel shift, with Q from the reference subspace.
 
 The effective weights of each beam are also fitted to the delivered probe
 outputs by least squares. The fit must be one linear map without saturation
@@ -347,8 +348,9 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
-that misses a target is marked ``known-failure`` in its list.
+to 6 million cycles, and ``cov_full_scale_16384`` about 16.8 million. The
+others take about 0.14 to 3.2 million. A long test that misses a target is
+marked ``known-failure`` in its list.
 
 Where a test needs a window only to reach a close, it cuts the spectra it
 does not need after channel 0 (or later, where a register poll needs the
@@ -513,15 +515,17 @@ simulate about 40,000 cycles each.
 Long runs in CI
 ~~~~~~~~~~~~~~~
 
-``make ci`` runs ``make test-long`` beside ``make formal`` (target
-``ci-formal-long``), because the proofs run one task at a time and leave the
-other cores idle. ``make test-long`` builds the top level without coverage and
-runs the long list on ``JOBS`` parallel jobs, by default one for each core. A
-known failure is reported and does not fail the target, so every ``MEASURED``
-line of the list appears in the CI log. Every run of the list is in CI.
+``make ci`` runs ``make test-long`` as one of its stages, which share one pool
+of ``JOBS`` make slots with coverage, the formal tasks, lint, elaboration and
+the mutants. ``make test-long`` builds the top level without coverage and runs
+the long list with a limit of 3,600 s of wall-clock time a run. A known
+failure is reported and does not fail the target, so every ``MEASURED`` line
+of the list appears in the CI log. Every run of the list is in CI.
 
 The figures below were taken on a shared 8-core machine under a load of 14 to
-24, so wall times are inflated. Single runs were timed two at a time.
+24, so wall times are inflated. The list held the first eight solver runs,
+and ``make ci`` ran it beside the proofs, which at that time ran one task
+after another. Single runs were timed two at a time.
 
 ==================================== ===================== ===============
 step                                 processor time        wall time
@@ -529,21 +533,21 @@ step                                 processor time        wall time
 top-level build, ``-j 2``            182 s                 112 s
 one long run (each of the eight)     91 to 99 s            178 to 249 s
 the eight runs, ``JOBS=2``           about 13 min          734 s
-``ci-formal-long``, ``JOBS=1``       929 s                 912 s
+the eight runs beside the proofs     929 s                 912 s
 ==================================== ===================== ===============
 
-In both list runs the binary was already built. With ``JOBS=1`` the runs go
-one at a time beside the proofs, which passed in 212 s. Each run peaks at
-370 MB. By these figures the list and its build need about 16
+In both list runs the binary was already built. Beside the proofs the runs
+went one at a time (``JOBS=1``), and the proofs passed in 212 s. Each run
+peaks at 370 MB. By these figures the list and its build need about 16
 processor-minutes. On two cores that is about 8 minutes of wall time, part of
 it beside the proofs, and on eight cores the runs go in one round of about one
 run's length after the build.
 
-``cov_full_scale_16384`` came after these figures. It simulates about 16.8
-million cycles and took about 450 s of wall time on the same machine, run
-beside one other simulation, and peaked at 1.4 GB. It is therefore the longest
-run of the list, and on eight cores the list now takes about that long after
-the build.
+``solver_four_wide`` and ``cov_full_scale_16384`` came after these figures.
+``cov_full_scale_16384`` took about 450 s of wall time on the same machine,
+run beside one other simulation, and peaked at 1.4 GB. It is therefore the
+longest run of the list, and on eight cores the list now takes about that long
+after the build.
 
 Assumptions
 ~~~~~~~~~~~
@@ -641,14 +645,13 @@ Host port, interrupt and reset tests
 
 The tests in ``dv/tb/tests_regs.cpp`` check the AXI4-Lite port, the register
 map, the memory windows, the interrupt sources and the reset against the
-interface document (sections AXI4-Lite and Registers) and the specification
-(sections Host address map, Counters and interrupts, and Host memory). A
-monitor records the cycle of every AXI4-Lite handshake, the rise of
-``s_axil_bvalid`` and ``s_axil_rvalid``, and every edge of ``irq``. The master
-always drives a full strobe and zero prot, so the same monitor forces a partial
-``s_axil_wstrb`` or a nonzero prot onto the pins ahead of the clock edge where
-a test asks for one. A test collects every deviation and fails at its end with
-all of them in the log.
+interface document (sections Reset, AXI4-Lite, Registers, Host address map and
+Host memory). A monitor records the cycle of every AXI4-Lite handshake, the
+rise of ``s_axil_bvalid`` and ``s_axil_rvalid``, and every edge of ``irq``. The
+master always drives a full strobe and zero prot, so the same monitor forces a
+partial ``s_axil_wstrb`` or a nonzero prot onto the pins ahead of the clock
+edge where a test asks for one. A test collects every deviation and fails at
+its end with all of them in the log.
 
 Collisions of an event with its clear are placed from the documented timing
 alone. A clear is issued with address and data in one cycle, and the cycle in
@@ -988,14 +991,14 @@ Where the documents leave a choice, these tests assume the following.
 Cover points
 ------------
 
-Cover points mark the cases where two mechanisms meet on one resource or in
-one cycle, which line and branch coverage cannot show. Each is an SVA
+Cover points mark the cases where two mechanisms meet on one resource or in one
+cycle, which line and branch coverage cannot show. Each is an SVA
 ``cover property`` in a bound checker, and ``make coverage`` prints its count
-(Coverage and formal verification, section Cover points). ``qh_top_checker``
-watches the interfaces inside ``qh_top`` and reaches the internal signals of
-``qh_bf``, ``qh_wstore``, ``qh_sched`` and ``qh_dma`` by hierarchical
-reference. The ACM, ingest and solver checkers are also bound in their unit
-testbenches, so their points count there as well.
+(Coverage and formal verification, section Cover points). ``qh_top_checker`` watches the
+interfaces inside ``qh_top`` and reaches the internal signals of ``qh_bf``,
+``qh_wstore``, ``qh_sched`` and ``qh_dma`` by hierarchical reference. The ACM,
+BF, ingest and solver checkers are also bound in their unit testbenches, so
+their points count there as well.
 
 A close is classed by its outcome, and a short outcome by its cause. It is
 ``short`` when a remap of the slot took effect inside the window, and
@@ -1003,8 +1006,8 @@ A close is classed by its outcome, and a short outcome by its cause. It is
 before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
-The third column names the tests that reached each point in the run recorded
-in that section, or says why none does. Eight tests came after that run
+The third column names the tests that reached each point in an earlier run of
+``make coverage``, or says why none does. Eight tests came after that run
 (solver_remap_projection, solver_abort_sos_pending,
 solver_abort_channel_pending, close_outcome_pairs, drop_fill_gap,
 cov_export_busy, solver_collapse_first_column and cov_export_timeout_due).
@@ -1130,6 +1133,10 @@ and the others have not been run on it.
      - ``qh_top_checker``
      - a statistics record's first address not accepted within
        ``AW_TIMEOUT``: stats_aw_timeout
+   * - ``c_mark_full``
+     - ``qh_bf_checker``
+     - the output marker queue full: the BF unit testbench, whose capacity
+       phase requires it
    * - ``c_frame_early_sos_beat0`` to ``_beat3``, ``c_frame_channel_beat0``
        to ``_beat3``
      - ``qh_ingest_checker``
