@@ -49,10 +49,9 @@ comes from ``qh_tri_lut``, a constant table written by
 ``scripts/gen_tri_lut.py``. The accumulator address is ``slot*33 + r``, formed
 as ``slot*32 + slot`` when the slot is taken and then counted up.
 
-Measured in the unit testbench, a pass over 32 valid slots with no close takes
-1,071 cycles from the hand-over cycle to the first cycle with ``busy`` low
-(32 x 33 rows, 8 cycles to the first row and 7 cycles of drain). Each granted
-port read adds one cycle.
+A pass over 32 valid slots with no close lasts 32 x 33 row cycles, plus 8
+cycles to the first row and 7 cycles of drain, counted from the hand-over cycle
+to the first cycle with ``busy`` low. Each granted port read adds one cycle.
 
 Pipeline
 --------
@@ -109,8 +108,8 @@ start, close      sequence
 0, 0              accumulate
 1, 0              start the window (fresh, counts 0, OR 0, new generation), then
                   write the products without reading
-0, 1              accumulate, then close after the last row; with no snapshot the
-                  close is a readout alone
+0, 1              accumulate, then close after the last row, or with no snapshot
+                  only read out the window
 1, 1              close the old window, wait for its release, then start the new
                   window and write the products without reading
 ================= =================================================================
@@ -210,6 +209,7 @@ snapshots, closes with and without a snapshot, close and start together, all 32
 slots valid at the nominal and at the peak rate (with ``busy`` overruns),
 releases in the cycle after the close, random export reads of any slot, a reset
 in mid-pass and a hand-over and a port read in the first cycle after reset.
+``make build/unit/acm/passed`` runs it and prints the pass lengths below.
 
 ============================================================== ========
 measured figure                                                cycles

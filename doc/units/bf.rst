@@ -248,17 +248,18 @@ Reset
 
 The valid bits of the pipeline, the serializer, the hold, the admission state,
 the pending drop flag, the abort delay, ``write_index``, ``open_drop`` and
-``read_index`` are reset. The FIFO and the marker queue are emptied. Beat data, weights and sums are not reset. A beat presented
-in the first cycle after reset is processed normally.
+``read_index`` are reset. The FIFO and the marker queue are emptied. Beat data,
+weights and sums are not reset. A beat presented in the first cycle after reset
+is processed normally.
 
 Assumptions
 -----------
 
-The beat interface follows the framing of the specification, and the checker
-asserts the parts the beamformer relies on: an abort comes alone or with an
-sos beat, an sos beat inside an open spectrum comes with an abort, and sos is
-only on channel 0 beat 0. Beats are presented in channel and beat order
-within a spectrum.
+Beats follow the framing rules of the Quahog-RFI interface document, and the
+checker asserts the parts the beamformer relies on: an abort comes alone or
+with an sos beat, an sos beat inside an open spectrum comes with an abort,
+and sos is only on channel 0 beat 0. Beats are presented in channel and beat
+order within a spectrum.
 
 Assertions
 ----------
@@ -315,8 +316,8 @@ Unit test
 store: rows come from a random table, with latency 3, random loaded bits,
 random shift words, random rows for channels never loaded, and random shift
 words on beats 0 to 2. Its reference forms each beam with the direct
-four-multiply complex product and scales it as the specification states. It
-decides admission from the beats that earlier admitted spectra wrote and the
+four-multiply complex product and scales it as the interface document states.
+It decides admission from the beats that earlier admitted spectra wrote and the
 pops it saw before the decision cycle. Any decision within three cycles of the
 limit is treated as a testbench error, so every expected drop is certain. The
 test checks every output beat, TLAST and TUSER bit-exact, the weight read
@@ -344,14 +345,7 @@ marker queue at capacity    a full spectrum drains four beats at a time while
 reset in traffic            reset with a part-full FIFO and a spectrum in flight
 =========================== ====================================================
 
-Build and run it from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert --x-assign unique --x-initial unique \
-     -Wno-fatal -f rtl/qh_bf.f dv/unit/bf/tb_qh_bf.sv --top-module tb_qh_bf \
-     -Mdir build/bf/obj
-   build/bf/obj/Vtb_qh_bf +verilator+rand+reset+2
+``make build/unit/bf/passed`` builds and runs it, and gave the results below.
 
 ======================================= ========================================
 result                                  value

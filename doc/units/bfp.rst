@@ -139,5 +139,6 @@ with the covariance engine. For every solve the testbench finds the exponent by
 its own search over the closed window's exact sums, rounds and saturates every
 part, sums the trace, and compares these with ``matrix`` and with all 33 rows
 read back through ``triangle`` at random gaps. A directed window with one
-diagonal entry of 2^18 - 1 checks the saturation. The measured latency from
-start to ``matrix.valid`` is 43 cycles.
+diagonal entry of 2^18 - 1 checks the saturation. The latency from start to
+``matrix.valid`` that ``make build/unit/acm/passed`` prints is the 43 cycles
+of the timing table above.

@@ -116,12 +116,13 @@ unmapped entry reads slot 0, and an unmapped slot reads channel 0.
 ========================= ================================================================
 request                   effect
 ========================= ================================================================
-``tbl_wr`` with map set   maps ``tbl_wr_channel`` to ``tbl_wr_slot`` in the shadow; the
-                          channel's old slot is freed; rejected if another channel holds
-                          the slot
-``tbl_wr`` with map clear unmaps the channel in the shadow and frees its slot;
+``tbl_wr`` with map set   maps ``tbl_wr_channel`` to ``tbl_wr_slot`` in the shadow and
+                          frees the channel's old slot, or is rejected if another
+                          channel holds the slot
+``tbl_wr`` with map clear unmaps the channel in the shadow and frees its slot, and
                           ``tbl_wr_slot`` is ignored
-``tbl_commit``            sets pending; the shadow becomes active at the next boundary
+``tbl_commit``            sets pending, and the shadow becomes active at the next
+                          boundary
 ========================= ================================================================
 
 A write is decided in the cycle of ``tbl_wr``. A rejected write leaves the
@@ -186,7 +187,7 @@ The capture is in one of three states.
 ========= ===========================================================================
 state     meaning
 ========= ===========================================================================
-idle      no capture; the capture half is free
+idle      no capture, and the capture half is free
 running   the spectrum that began at the last boundary is being written
 full      the capture half holds a complete spectrum not yet handed to the ACM
 ========= ===========================================================================

@@ -153,11 +153,13 @@ warm-start Q, 1024x128          mgs    qh_ram_1rw   4 fakeram_256x128           
 =============================== ====== ============ ====================================== ==========
 
 Together with the flop arrays over 4,096 bits listed in the Quahog-RFI
-architecture (the channel write staging of 6,176 bits and the Q and Z vector
+architecture (the channel write staging of 6,176 bits and the V and Z vector
 files of 9,216 bits) and the two eigenvalue arrays of ``qh_regs`` (8,320 bits,
 live and statistics copy), the total is 3,361,696 bits against the limit of
-3,400,000 bits. ``make storage`` counts 32 bits less, because it counts the
-staging shift word as a separate variable below the line.
+3,400,000 bits. ``make storage`` counts 8,352 bits less, because the staging
+shift word and the two eigenvalue arrays, which are split between two result
+banks, are each a variable below the line (synthesis document, section
+Storage).
 
 Verification
 ------------

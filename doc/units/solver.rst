@@ -363,7 +363,7 @@ a part of 2047.5 or more to 2048.
 Cycle counts
 ------------
 
-Measured in the unit test at d = 4.
+Measured in the unit test at d = 4 (``make build/unit/solver/passed``).
 
 ========================================================== ======================
 span                                                       cycles
@@ -411,8 +411,5 @@ power at least 40 dB below quiescent over the eight beams, look-direction gain
 within 0.5 dB of the reference, ||Q^H w'|| < 2^-10 ||w|| and the reference
 rank. Cases with a clamped shift check the requantization rule only.
 
-The test is built from ``dv/unit/solver/files.f``::
-
-  verilator --binary --timing --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -f dv/unit/solver/files.f --top-module tb_qh_solver -Mdir <dir>
-  <dir>/Vtb_qh_solver +verilator+rand+reset+2
+The test is built from ``dv/unit/solver/files.f`` and run by
+``make build/unit/solver/passed``.

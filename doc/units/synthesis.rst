@@ -59,7 +59,7 @@ had 6% more cells, and the shift select of the projector, which crosses into
 
 ``SYNTH_MEMORY_MAX_BITS`` is raised to 10,240 bits because two arrays above
 4,096 bits are meant to be logic: the triangle order table in ``qh_tri_lut``
-is a 160x64 constant ROM, and the Q and Z vector files of ``qh_mvu`` are
+is a 160x64 constant ROM, and the V and Z vector files of ``qh_mvu`` are
 flops of 4,608 bits each. Every other array over 4,096 bits is a macro,
 which the storage count confirms.
 
@@ -319,7 +319,7 @@ Sizes and splits
 ~~~~~~~~~~~~~~~~
 
 Units up to 40,000 cells are laid out whole, and so are ``qh_proj`` and
-``qh_ingest``, which are only just above that line. The other large units
+``qh_ingest``, which lie above that line. The other large units
 are laid out as sub-units. Inside a sub-unit every path is timed as in the
 full unit. Its ports get the 500 ps input and output delays of the SDC,
 which is far more than the clock-to-q of a neighbouring flop and the wire
@@ -331,15 +331,15 @@ that happens.
 =========== ======= ============================== ==========================================
 unit        cells   laid out as                    timing of the full unit's paths
 =========== ======= ============================== ==========================================
-qh_sched    6,302   whole                          all paths
-qh_dma      8,503   whole                          all paths
+qh_sched    12,180  whole                          all paths
+qh_dma      10,304  whole                          all paths
 qh_bfp      23,491  whole                          all paths
 qh_mgs      24,509  whole                          all paths
 qh_proj     42,716  whole                          all paths. Most of its logic is in
                                                    ``qh_proj`` itself, above its one
                                                    sub-module ``qh_proj_quant``, so a split
                                                    would leave most of it out.
-qh_ingest   44,501  whole                          all paths. The framing check drives
+qh_ingest   49,819  whole                          all paths. The framing check drives
                                                    ``boundary``, ``present`` and ``discard``
                                                    combinationally into the table, clip
                                                    counters and capture, so a split would
@@ -369,7 +369,7 @@ qh_bf       181,292 ``bf_cmac`` (2,428, one of     every input of these modules 
                                                    one run. The operand registers and delay
                                                    lines of ``qh_bf_array`` (about 9,000
                                                    cells) are not laid out.
-qh_acm      128,050 ``acm_ctrl`` (17,792),         the entry registers its operands and its
+qh_acm      128,421 ``acm_ctrl`` (17,792),         the entry registers its operands and its
                     ``acm_rdport`` (12,593),       sum, so its multiply and accumulate paths
                     ``acm_load`` (3,603),          lie whole in its run. Two paths have logic
                     ``acm_entry`` (5,011, one of   on both sides of its boundary and are
@@ -394,7 +394,7 @@ qh_mvu      83,227  ``mvu_lane`` (13,157, one of   ``qh_mvu`` itself is only wir
                                                    V and Z files (9,932 flops) and has no
                                                    sub-module, so it is laid out whole,
                                                    like ``qh_proj`` and ``qh_ingest``.
-qh_wstore   99,190  ``wstore_read`` (2,832),       every register and macro lies in one run,
+qh_wstore   99,186  ``wstore_read`` (2,832),       every register and macro lies in one run,
                     ``wstore_row`` (12,380, one    and ``qh_wstore`` holds no logic. The
                     of 2), ``wstore_ram``          logic on the RAM data lies in the reading
                     (12,843 and 31 macros),        run, and the 218 ps clock-to-output of

@@ -20,7 +20,7 @@ channel's own array covariance and projects them out of the beam weights.
 
 - 64 complex three-multiply MACs a beat, four-beat accumulation, per-beam shift
   with round half up and saturation to 16+16 bits, one beat a cycle sustained.
-- Whole-spectrum admission to a 1536-entry output FIFO; dropped spectra are
+- Whole-spectrum admission to a 1536-entry output FIFO. Dropped spectra are
   counted and flagged on the next spectrum, and nothing upstream stalls.
 - Framing checks with resynchronisation, per-input clip counters, and a
   256-entry channel-to-slot table whose shadow takes effect at a boundary.
@@ -36,13 +36,13 @@ channel's own array covariance and projects them out of the beam weights.
   AXI4, control and status over AXI4-Lite, with each slot's active weight bank
   readable in its status word.
 
-## Layout
+## Repository
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one module per file, with `qh_top.f`, `qh_checkers.f` and per-unit file lists; `rtl/asap7/` holds simulation models of the ASAP7 macros |
-| `dv/` | C++ Verilator harness (`dv/tb`), transaction-level model (`dv/model`), NumPy scenarios and reference projector (`dv/scenarios`, `dv/ref`), unit benches (`dv/unit`), mutation table (`dv/mutants`) |
-| `doc/` | specification, interface, unit documents, verification plan, design review, known issues |
+| `dv/` | C++ Verilator harness (`dv/tb`), transaction-level model (`dv/model`), NumPy scenarios and reference projector (`dv/scenarios`, `dv/ref`), unit benches (`dv/unit`), coverage dump and waivers (`dv/coverage`), SymbiYosys harnesses (`dv/formal`), gate-level benches (`dv/gate`), mutation table (`dv/mutants`) |
+| `doc/` | specification, interface, unit documents, verification plan, coverage and formal verification, design review, known issues |
 | `syn/` | lint waivers, elaboration script, synthesis and layout configuration |
 | `sw/qh_regs.h` | register header for software |
 
@@ -52,26 +52,27 @@ channel's own array covariance and projects them out of the beam weights.
 the ASAP7 build. `make elab` has Yosys read the whole design and reject any
 latch, combinational loop, undriven or multiply driven net. `make test` runs
 the unit benches and the top-level tests in `dv/tb/tests.list`, and
-`make test-long` the 4,096-spectrum solver targets. `make coverage` runs the
-same benches and list with coverage on, `make formal` the SymbiYosys proofs,
-and `make mutants` the mutation table. `make synth`, `make storage` and
+`make test-long` the long runs in `dv/tb/tests_long.list` (the nine
+4,096-spectrum solver runs and `cov_full_scale_16384`). `make coverage` runs
+the same benches and list with coverage on, `make formal` the SymbiYosys
+proofs, and `make mutants` the mutation table. `make synth`, `make storage` and
 `make pnr` run the ASAP7 flow (see the synthesis document). `make gate`
 takes the `make synth` netlist through reset from X in Icarus and through
 the short top-level test `beam_unloaded_zero` in Verilator.
 
 The test command of this repository is `make ci` (lint, elab, coverage with
-its cover point report, formal, the 4,096-spectrum runs of `make test-long`
-and the mutants of the units in `dv/mutants/ci_units`), which `.ci/run`
-calls after installing what is missing. Its stages share one pool of `JOBS`
+its cover point report, formal, the long runs of `make test-long` and the
+mutants of the units in `dv/mutants/ci_units`), which `.ci/run` calls after
+installing what is missing. Its stages share one pool of `JOBS`
 make job slots, one for each core by default, and the top-level runs start
 longest first. It prints the wall and processor time of each stage and of
 each top-level run.
 
 The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, a C++17 compiler with link-time optimization, ccache, Python 3
-with NumPy and, for synthesis, the OpenROAD flow scripts with the ASAP7
-platform. The Verilator builds compile through ccache where it is
-installed, with the cache in `build/ccache`.
+with NumPy, Icarus Verilog for `make gate-reset` and, for synthesis, the
+OpenROAD flow scripts with the ASAP7 platform. The Verilator builds compile
+through ccache where it is installed, with the cache in `build/ccache`.
 
 ## Measured results
 
