@@ -220,7 +220,7 @@ index was driven. It runs these phases:
 * disable for 300 spectra, enable, and a reset in mid-traffic followed by a
   fresh run
 
-``make build/unit/sched/passed`` runs it in about 0.7 s of simulation.
+``make build/unit/sched/passed`` runs it in under a second of wall time.
 Hand-made faults in the mark set and clear logic, the close-mark guard, the
 clip compare, the release timing and the restart clear were each caught. A
 fault in the remap term of the short flag alone is not caught, because the
