@@ -61,6 +61,8 @@ module tb_qh_wstore;
   bit commit_quiescent;
   int commit_done_due;
   bit commit_done_applied;
+  bit commit_revert_same_cycle;
+  bit commit_bank_after;
 
   bit mapped_m[NumSlots];
   channel_t chan_m[NumSlots];
@@ -116,6 +118,7 @@ module tb_qh_wstore;
   int n_remap_commit;
   int n_reverts_applied;
   int n_revert_commit;
+  int n_revert_commit_cycle;
   int n_host[5];
   int n_lock;
   int n_q_reads;
@@ -333,6 +336,7 @@ module tb_qh_wstore;
     end
     commit_valid = 0;
     commit_done_due = -1;
+    commit_revert_same_cycle = 0;
     // a group cut by reset leaves its channel part written
     if (window_open) qknown[window_channel] = 0;
     window_open = 0;
@@ -748,6 +752,8 @@ module tb_qh_wstore;
     revert.revert = '0;
     if ($urandom_range(999) == 0) revert.revert[$urandom_range(NumSlots-1)] = 1;
     if (commit_valid && $urandom_range(1499) == 0) revert.revert[commit_slot] = 1;
+    // stale revert of the committing slot in the request's own cycle
+    if (wproj.commit_req && $urandom_range(3) == 0) revert.revert[wproj.commit_slot] = 1;
   endtask
 
   // main loop
@@ -839,6 +845,17 @@ module tb_qh_wstore;
           $fatal(1, "cycle %0d: commit outcome wrong, expected applied %0d", cycle,
                  commit_done_applied);
         end
+        // commit and revert from one cycle: the bank toggles and use-projected ends clear
+        if (commit_revert_same_cycle && commit_done_applied && !commit_quiescent) begin
+          if (revert.active_bank[commit_slot] !== commit_bank_after ||
+              revert.use_projected[commit_slot] !== 1'b0) begin
+            $fatal(1, "cycle %0d: slot %0d after commit and revert: bank %0d, use_projected %0d",
+                   cycle, commit_slot, revert.active_bank[commit_slot],
+                   revert.use_projected[commit_slot]);
+          end
+          n_revert_commit_cycle++;
+        end
+        commit_revert_same_cycle = 0;
         commit_done_due = -1;
       end else if (wproj.commit_done || csr.commit_applied || csr.commit_discarded) begin
         $fatal(1, "cycle %0d: unexpected commit outcome", cycle);
@@ -946,6 +963,8 @@ module tb_qh_wstore;
         commit_slot = wproj.commit_slot;
         commit_gen = wproj.commit_gen;
         commit_quiescent = wproj.commit_quiescent;
+        commit_revert_same_cycle = revert.revert[wproj.commit_slot];
+        commit_bank_after = !revert.active_bank[wproj.commit_slot];
       end
       for (int s = 0; s < NumSlots; s++) begin
         if (revert.revert[s]) revert_pend[s] = 1;
@@ -993,13 +1012,15 @@ module tb_qh_wstore;
     $display("commits applied %0d (quiescent %0d), discarded %0d, with remap %0d, reverts %0d",
              n_commit_applied, n_commit_quiescent, n_commit_discarded, n_remap_commit,
              n_reverts_applied);
-    $display("reverts at a commit's boundary %0d", n_revert_commit);
+    $display("reverts at a commit's boundary %0d, in the request's cycle and applied %0d",
+             n_revert_commit, n_revert_commit_cycle);
     $display("reads from staging: rows %0d, shift %0d", n_staged_rows, n_staged_shift);
     $display("host reads %0d %0d %0d %0d %0d, resets %0d", n_host[0], n_host[1], n_host[2],
              n_host[3], n_host[4], n_resets);
     if (n_projected_reads == 0 || n_new_in_window == 0 || n_old_in_window == 0 || n_groups == 0 ||
         n_groups_locked_wait == 0 || n_commit_applied == 0 || n_commit_discarded == 0 ||
         n_commit_quiescent == 0 || n_remap_commit == 0 || n_reverts_applied == 0 || n_revert_commit == 0 ||
+        n_revert_commit_cycle == 0 ||
         n_host[0] == 0 || n_host[1] == 0 || n_host[2] == 0 || n_host[3] == 0 || n_host[4] == 0 ||
         n_resets == 0 || n_q_reads == 0 || n_staged_rows == 0 || n_staged_shift == 0) begin
       $fatal(1, "a scenario was never reached");
