@@ -199,8 +199,13 @@ Weaknesses
        before the fork are counted twice. Whether a point is hit is not
        affected.
    * - Stale revert and commit at one boundary
-     - The interface document gives the outcome when a stale revert and a
-       commit of one slot meet at one boundary, but no top-level test
-       reaches it. A slot's windows are at least 1,024 spectra (about
-       1.05 million cycles) apart and the longest solve is about 750,000
-       cycles, so the meeting may not be reachable from the ports.
+     - The meeting is reachable from the ports, because every boundary
+       counts as a spectrum of the schedule, aborted ones included, and the
+       input can stop between boundaries. ``solver_stale_revert_commit``
+       reaches it at the top level with the revert pending from an overrun
+       close before the projector requests the commit. The weight store unit
+       testbench drives the revert in the cycle of the commit request. Both
+       see the outcome that the interface document gives. The other order,
+       a commit requested first and a failing close of the same slot carried
+       out after it but before the boundary, is not reached by a top-level
+       test.

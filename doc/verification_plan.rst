@@ -347,7 +347,7 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
+to 6 million cycles. The others take about 0.11 to 3.2 million. A long test
 that misses a target is marked ``known-failure`` in its list.
 
 Where a test needs a window only to reach a close, it cuts the spectra it
@@ -491,6 +491,9 @@ not with its own data.
      - short
    * - solver_stale_revert
      - slot 0 with the stimulus of solver_rank_threshold, clip limit 0 and stale limit 1: the first window is solved and committed to bank 1, the second holds one clipped snapshot, so its close is clipped and reaches the stale limit. The output must run on the quiescent set, then on the read-back bank from the first commit, then on the quiescent set again from exactly the boundary after the second close, with USE_PROJECTED clear, ACTIVE_BANK still 1, FAIL_COUNT 1, STALE_SLOTS bit 0, the STALE interrupt, two exact records and the outcome counters as modelled. The spectra are whole at every period edge, over the 64 after the first close and from eight before the second close on, and the others are cut after channel 0, about 220,000 cycles against 2.1 million, with the same checks and cover points reached
+     - short
+   * - solver_stale_revert_commit
+     - slot 0 with the stimulus and solver settings of solver_stale_revert and stale limit 1. The first window is cut as there. The second is cut after channel 0 in every spectrum but its first and its last, so its close is handed over about 6,100 cycles after the first one and finds the solver still busy, and that overrun reaches the stale limit. The input then stops after the next spectrum until the first solve has finished and projected bank 1 reads back within one step of the exact projection, so the stale revert and the commit are decided at the same boundary. Before that boundary the overrun outcome, ``FAIL_COUNT`` 1, ``STALE_SLOTS`` bit 0, ``SOLVER_BUSY`` and no applied commit must show. After it ``ACTIVE_BANK`` must be 1 with ``USE_PROJECTED`` clear, with ``FAIL_COUNT`` 0, one commit applied and none discarded, the STALE interrupt and the outcome counters as modelled, and every spectrum of the channel must be bit-exact on the quiescent set. The run takes about 110,000 cycles. The weight store unit testbench drives the same meeting with the revert in the cycle of the commit request (Weight store unit document, section Verification)
      - short
    * - solver_remap_warm_start
      - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled. The spectra are whole at every period edge, from the first close to 20 spectra after the remap and from slot 0's third close on, and the others are cut after channel 0, about 350,000 cycles against 3.2 million. Each solve takes as many iterations as with whole windows, and the test reaches the same checks and cover points

@@ -751,6 +751,95 @@ QH_TEST(solver_stale_revert, 500000) {
           " at spectrum " + num(change.spectrum));
 }
 
+// Slot 0's first window is solved as in solver_stale_revert. Its second window is cut down to the
+// start and closing spectra, so that its close comes while the first solve still runs and is an
+// overrun, which reaches a stale limit of 1. The input then stops until the projector has written
+// bank 1, so that the stale revert and the commit are decided at the same boundary.
+QH_TEST(solver_stale_revert_commit, 400000) {
+  constexpr unsigned kSlot = 0;
+  const RankCase setting{kSlot, 4, 8, 0, 896};
+  const unsigned channel = rank_channel(kSlot);
+  const uint64_t first_close = kWalshNint, second_close = 2 * kWalshNint;
+  const uint64_t meeting = second_close + 1;
+  CovBench bench(h);
+  const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
+  h.ring.setup(kRingBase, 16, kWeightBase);
+  h.ring.enable(true);
+  const unsigned quiescent_version = h.ring.load(channel, quiescent);
+  require(h.ring.wait_drained(40000), "weight ring did not drain");
+
+  bench.sample = [channel, first_close](uint64_t spectrum, unsigned at) {
+    if (at != channel) return Vector{};
+    return spectrum < first_close ? walsh_vector(spectrum) : walsh_held(spectrum);
+  };
+  for (uint64_t s = 0; s + 1 < second_close; ++s)
+    if (s < first_close ? !period_edge(s) : s > first_close) bench.aborts[s] = {Abort::early_sos, 1};
+  // the model's solver is busy from the first close to the meeting
+  bench.on_model_boundary = [&bench, first_close, meeting](uint64_t boundary) {
+    bench.model.set_solver_busy(boundary > first_close && boundary < meeting);
+  };
+  program_solver(h, setting);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  bench.stale_limit(1);
+  bench.map(channel, kSlot);
+  bench.commit_table();
+  bench.enable(true);
+  bench.start(SourceRate::full, meeting);
+
+  // second close: overrun and stale, commit not yet requested
+  if (!bench.wait_boundaries(meeting, 1500000)) fail("stream stalled before the second close");
+  if (!poll(h, QH_CNT_STALE_EVENTS, [](uint32_t value) { return value >= 1; }, 4000))
+    fail("no stale event within 4,000 cycles of the second close");
+  expect_register(h, QH_CNT_OUTCOME_SOLVED, 1, "CNT_OUTCOME_SOLVED");
+  expect_register(h, QH_CNT_OUTCOME_OVERRUN, 1, "CNT_OUTCOME_OVERRUN");
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 0, "CNT_COMMITS_APPLIED");
+  expect_register(h, QH_STALE_SLOTS, 1u << kSlot, "STALE_SLOTS");
+  uint32_t status = h.axil.read(QH_SLOT_STATUS(kSlot));
+  h.log("SLOT_STATUS after the second close " + hex(status));
+  if (status & (QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK))
+    fail("slot went projected or left bank 0 before the meeting");
+  if ((status & QH_SLOT_STATUS_FAIL_COUNT_MASK) >> QH_SLOT_STATUS_FAIL_COUNT_SHIFT != 1)
+    fail("FAIL_COUNT is not 1 after the overrun");
+  if ((status & QH_SLOT_STATUS_LAST_OUTCOME_MASK) >> QH_SLOT_STATUS_LAST_OUTCOME_SHIFT != 4)
+    fail("LAST_OUTCOME is not overrun");
+
+  // the projector writes bank 1 and its shift word, then requests the commit
+  if (!poll(h, QH_CNT_SOLVES_DONE, [](uint32_t value) { return value >= 1; }, 120000))
+    fail("first solve not finished within 120,000 cycles of the second close");
+  h.step(4000);
+  const uint32_t result = h.axil.read(QH_SLOT_RESULT(kSlot));
+  if ((result & QH_SLOT_RESULT_RANK_MASK) != expected_rank(setting)) fail("first solve rank " + num(result & 7));
+  const WeightSet bank = read_bank(h, 1, kSlot);
+  check_projection(h, bank, quiescent, expected_rank(setting), "first solve");
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 0, "CNT_COMMITS_APPLIED");
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK)) fail("SOLVER_BUSY low before the meeting");
+  if (bench.boundaries() != meeting) fail("a boundary came while the input was stopped");
+
+  // the meeting: commit applied, then the revert
+  bench.start(SourceRate::full, 4);
+  if (!bench.wait_boundaries(meeting + 1, 20000)) fail("stream did not resume");
+  h.step(16);
+  status = h.axil.read(QH_SLOT_STATUS(kSlot));
+  h.log("SLOT_STATUS after the meeting " + hex(status));
+  if (status & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("USE_PROJECTED set after the meeting");
+  if (!(status & QH_SLOT_STATUS_ACTIVE_BANK_MASK)) fail("ACTIVE_BANK did not toggle at the meeting");
+  if (status & QH_SLOT_STATUS_FAIL_COUNT_MASK) fail("FAIL_COUNT not cleared by the applied commit");
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 1, "CNT_COMMITS_APPLIED");
+  expect_register(h, QH_CNT_COMMITS_DISCARDED, 0, "CNT_COMMITS_DISCARDED");
+  if (h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK) fail("SOLVER_BUSY high after the meeting");
+  expect_register(h, QH_STALE_SLOTS, 1u << kSlot, "STALE_SLOTS");
+  if (!(h.axil.read(QH_IRQ_STATUS) & QH_IRQ_STALE_MASK) || !h.irq.level()) fail("STALE status or irq not raised");
+
+  bench.finish();
+  bench.check_outcome_counters();
+  h.checker.check_pending(h);
+  if (!h.drain(400000)) fail("output did not drain");
+  for (const auto& [key, spectra] : h.checker.version_use)
+    if (key.first == channel && key.second != quiescent_version)
+      fail("channel ran " + num(spectra) + " spectra on version " + num(key.second));
+  if (h.checker_version(channel) != quiescent_version) fail("channel did not stay on its quiescent weights");
+}
+
 // Slots 0 and 1 see the same covariance in every window, solved from the basis vectors in a given
 // number of iterations under a tolerance of 2^-6. Slot 1's second solve starts from its warm start
 // and must take fewer. Slot 0 is moved to another channel with the same stimulus in its second
