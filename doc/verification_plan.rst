@@ -376,7 +376,7 @@ not with its own data.
      - checks
      - list
    * - cov_stagger_1024
-     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters. Spectra 1 to 991 are cut, so every slot accumulates in every spectrum from 992 to the end, a window's length
+     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters. Once the 32 solves have finished, one statistics record is taken, and each slot's lambdas and sigma^2 are held against eigh of its window's exact sums (section Statistics records and active bank), which checks the triangle the solver read against the model. Spectra 1 to 991 are cut, so every slot accumulates in every spectrum from 992 on. The stream ends 30 spectra after slot 31's close, before slot 0 closes again, which leaves slot 31's solve and the record their time
      - short
    * - cov_stagger_1056
      - the same with N_int 1056 (P = 33), cut up to spectrum 1022
@@ -400,7 +400,7 @@ not with its own data.
      - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
      - short
    * - cov_export_stall
-     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete. Spectra 1 to 909 are cut. The read of a row in S2 (section Cover points) depends on the random write-ready pattern, and seed 1 reaches it with this length
+     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete. Slot 1's record region receives exactly one burst, at its header address, with every strobe off and its response taken. Spectra 1 to 909 are cut. The read of a row in S2 (section Cover points) depends on the random write-ready pattern, and seed 1 reaches it with this length
      - short
    * - cov_export_busy
      - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete. Spectra 1 to 991 are cut
@@ -877,6 +877,13 @@ lambdas) / (32 - d) from the record
 sigma^2 against the least that orthonormal   the same tolerance
 kept columns allow (Ky Fan)
 ============================================ =====================================
+
+A window of noise alone is checked with ``--noise``, which leaves out the
+bound on kept lambdas within the reference rank, because columns whose
+eigenvalues lie close together seldom settle on eigenvectors in eight
+iterations (in cov_stagger_1024 the kept lambdas came out up to 5% below the
+eigenvalues). cov_stagger_1024 and cov_stagger_1056 check their windows this
+way, with alpha 0 as after reset.
 
 ``qh_ref_selftest.py`` also feeds the check values made from eigh, which must
 pass, and the same values with lambda 0 moved by 5% or the rank raised by one,

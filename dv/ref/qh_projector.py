@@ -361,7 +361,9 @@ def check_lambdas(args):
     if clear and len(top) < reference_rank:
         print(f"  FAIL {len(top)} kept columns for a reference rank of {reference_rank}")
         ok = False
-    for i in range(min(reference_rank, len(top))):
+    # columns of a window of noise alone seldom settle on eigenvectors, so only the bounds below apply there
+    compared = 0 if args.noise else min(reference_rank, len(top))
+    for i in range(compared):
         error = abs(top[i] - mu[i]) / mu[i]
         print(f"  lambda {i}: {top[i]:.6g} against {mu[i]:.6g}, relative error {error:.2e} "
               f"(bound {INTERFERENCE_BOUND:.2e})")
@@ -433,6 +435,8 @@ def main():
     eig.add_argument("--alpha", type=float, default=4.0)
     eig.add_argument("--result", required=True, help="SLOT_RESULT word")
     eig.add_argument("--values", required=True, help="lambda 0 to 3 and sigma^2 as binary32 words, comma separated")
+    eig.add_argument("--noise", action="store_true",
+                     help="a window of noise alone: no eigenvalue bound inside the reference rank")
     eig.set_defaults(run=check_lambdas)
 
     tri = sub.add_parser("triangle", help="exact integer window sums of one channel")

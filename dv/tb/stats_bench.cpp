@@ -676,8 +676,9 @@ void StatsBench::check_eigen(unsigned slot) {
   std::string values;
   for (uint32_t value : solve.values) values += (values.empty() ? "" : ",") + hex(value);
   char arguments[512];
-  std::snprintf(arguments, sizeof arguments, "lambdas --record %s --columns %u --alpha %.9g --result %s --values %s",
-                path.c_str(), columns, alpha, hex(solve.result).c_str(), values.c_str());
+  std::snprintf(arguments, sizeof arguments, "lambdas --record %s --columns %u --alpha %.9g --result %s --values %s%s",
+                path.c_str(), columns, alpha, hex(solve.result).c_str(), values.c_str(),
+                noise_windows ? " --noise" : "");
   run_python("dv/ref/qh_projector.py", arguments);
 }
 

@@ -81,6 +81,8 @@ class StatsBench {
   bool allow_timeouts = false;
   unsigned columns = 4;   // SOLVER_COLUMNS and SOLVER_ALPHA as programmed
   double alpha = 4.0;
+  // windows of noise alone, whose columns need not converge to eigenvectors
+  bool noise_windows = false;
   qh_model::StatsTimeline extra;        // further counter events a test knows of
 
   std::vector<StatsSeen> records;

@@ -6,6 +6,7 @@
 
 #include "cov_bench.h"
 #include "qh_regs.h"
+#include "stats_bench.h"
 
 using namespace qh;
 
@@ -109,21 +110,36 @@ void final_checks(CovBench& bench, const RecordSummary& summary) {
   expect_register(h, QH_CNT_WRITE_ERRORS, 0, "CNT_WRITE_ERRORS");
 }
 
-// all 32 slots at the nominal rate, every close exported and exact, stagger read from the records
+// All 32 slots at the nominal rate, every close exported and exact, stagger read from the records. The
+// solver's own view of each window is checked through one statistics record taken after the last solve.
 void stagger_run(Harness& h, unsigned nint) {
   CovSetup setup;
   setup.nint = nint;
   for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
   const unsigned period = nint / 32;
-  setup.spectra = 31 * period + nint + 2;
+  const uint64_t last_close = 31 * period + nint - 1;
+  // slot 31's solve finishes about 17 spectra after its close, and slot 0 closes again at 32P + N - 1
+  setup.spectra = last_close + 31;
   setup.seed = nint;
 
   CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  stats.program_base();
+  stats.alpha = 0;
+  stats.noise_windows = true;
   configure(bench, setup, cov_samples(h, setup, "stagger_" + std::to_string(nint)));
   log_records(bench);
   // every slot accumulates in every spectrum from one period before the first close
   cut_filler(bench, period, 1, nint - period - 1);
   bench.start(SourceRate::nominal_regular, setup.spectra);
+
+  if (!bench.wait_boundaries(last_close + 1, 3000000)) fail("stream stalled before the last close");
+  if (!h.wait([&] { return h.axil.read(QH_CNT_SOLVES_DONE) >= 32; }, 25 * 1536))
+    fail("32 solves not finished " + std::to_string(bench.boundaries() - last_close) + " spectra after the last close");
+  h.axil.write(QH_STATS_PERIOD, 1);
+  if (!h.wait([&] { return !stats.records.empty() && stats.records.back().finished; }, 3 * 1536))
+    fail("no statistics record after the last solve");
+  h.axil.write(QH_STATS_PERIOD, 0);
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
 
@@ -134,6 +150,7 @@ void stagger_run(Harness& h, unsigned nint) {
                                                 " solved closes of 32");
   expect_register(h, QH_CNT_ACM_OVERRUN, 0, "CNT_ACM_OVERRUN");
   final_checks(bench, summary);
+  for (unsigned slot = 0; slot < 32; ++slot) stats.check_eigen(slot);
 }
 
 }  // namespace
@@ -247,6 +264,7 @@ QH_TEST(cov_export_stall, 400000) {
     if (boundary == close0 + 1) h.memory.set_stalls(AxiStalls{});
     if (boundary == close1) h.memory.hold_awready(400);
   };
+  h.memory.keep_write_log = true;
   bench.start(SourceRate::full, setup.spectra);
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
@@ -256,6 +274,20 @@ QH_TEST(cov_export_stall, 400000) {
   if (summary.complete != 2) fail(std::to_string(summary.complete) + " complete records, expected 2");
   for (const SeenRecord& record : bench.records)
     if (record.slot == 1 && record.finished) fail("slot 1 record has a status beat after its export was skipped");
+
+  // the timed-out address is kept, its one burst goes out masked and answered, and nothing follows it
+  const uint64_t slot1 = bench.export_base() + qh_model::kRecordStride;
+  std::vector<const WriteBurst*> bursts;
+  for (const WriteBurst& burst : h.memory.write_log)
+    if (burst.address >= slot1 && burst.address < slot1 + qh_model::kRecordStride) bursts.push_back(&burst);
+  if (bursts.size() != 1)
+    fail(std::to_string(bursts.size()) + " write bursts in slot 1's record after its address timed out, expected 1");
+  const WriteBurst& masked = *bursts.front();
+  if (masked.address != slot1) fail("slot 1's only burst is at " + hex(masked.address) + ", not its header");
+  for (unsigned n = 0; n < masked.strobes.size(); ++n)
+    if (masked.strobes[n]) fail("beat " + std::to_string(n) + " of slot 1's timed-out burst has strobes on");
+  h.log("slot 1: one masked burst of " + std::to_string(masked.beats) + " beats, address taken at cycle " +
+        std::to_string(masked.address_cycle) + ", answered at " + std::to_string(masked.response_cycle));
   final_checks(bench, summary);
 }
 
