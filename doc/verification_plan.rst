@@ -433,7 +433,7 @@ not with its own data.
      - the same checks with four interferers spread over 10 to 40 dB INR
      - long
    * - solver_small_weights_4096
-     - inr25 with weights of magnitude 128
+     - inr25 with weights of magnitude 128, and the requantization checks of solver_small_weights
      - long
    * - solver_onset_4096
      - the onset scenario, the interferer switching on at spectrum 2,048 of the window
@@ -442,7 +442,7 @@ not with its own data.
      - the dead scenario, inputs 5, 17 and 30 at zero
      - long
    * - solver_full_weights, solver_small_weights
-     - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed
+     - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed. In the read-back bank every beam whose shift is not clamped has its largest part between 1024 and 2048, and ``CNT_SATURATIONS`` counts no more weights than sit at a rail. With full-scale weights at least one beam must have a bank shift below its quiescent shift, so a beam outgrew 12 bits, and with small weights every beam must have been scaled up. With seed 1 every beam goes from shift 7 to 6 with full-scale weights and from 3 to 6 with small ones
      - short
    * - solver_onset
      - interferer switching on mid-window
@@ -454,7 +454,7 @@ not with its own data.
      - four interferers at the nominal rate, rank 4 and 8 iterations required, close to first spectrum on new weights measured against 40,000 cycles. The window runs at one beat a cycle up to spectrum 1,000 and at the nominal rate from there on, so the close and the 24 spectra before it are at the nominal rate. It simulates about 1.3 million cycles and still reaches its checks, its measured latency and its cover points
      - short
    * - solver_zero_then_interferer
-     - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1
+     - a valid rank-0 result with zero iterations and no kept column, and quiescent weights, after the zero window, and the next window nulled at rank 1
      - short
    * - solver_params_sampled
      - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early). Only every 64th spectrum of the window and its last 16 are whole, and the others are cut after channel 0. The run reaches the same checks and cover points as the run on whole spectra
@@ -466,10 +466,10 @@ not with its own data.
      - a first run finds the commit boundary, the second moves slot 0 to channel 180 at that boundary: commit discarded, both channels on quiescent weights throughout. The first run is forked at the window-end boundary and stops at the first spectrum on new weights, so the test simulates one window, about 1.2 million cycles, and still reaches its checks and cover points
      - short
    * - solver_remap_in_flight
-     - the same move halfway through the solve, with the first run forked in the same way, in about 1.2 million cycles with the same checks and cover points
+     - the same move halfway through the solve, with the first run forked in the same way, in about 1.2 million cycles with the same checks and cover points. The solve ends with the slot's generation changed, so no warm-start column of slot 0 may have been written: none of the four reads back with unit norm (within 1%), as the random contents from reset never do
      - short
    * - solver_load_during_projection
-     - a reload of channel 77 in the spectrum before the commit: the load lands, and the projection comes from one set, never a mix. The commit boundary comes from a first run forked at the window-end boundary, and the test simulates about 1.2 million cycles with the same checks and cover points
+     - a reload of channel 77 with its beams rotated, placed against the projector's lock. A load of the set channel 180 already holds, shortly before the close, gives the group latency from ``RING_TAIL`` at full-rate input. A first run forked at the window-end boundary gives the commit request (from reads of the idle bank's shift word) and the commit boundary, and the reload is issued so that, unheld, its group would land 287 cycles before the request, halfway through the 574 cycles of the rank-1 projector. The group must land at least 64 cycles later than that latency, so it was held, and before the commit boundary. The load lands in the quiescent store, the outputs are bit-exact on one set per spectrum, and the bank is the projection of the set in force before the reload (rank 1, invariant and look gain against it). With seed 1 the unheld latency is 160 cycles, and the reload's group landed about 400 cycles after ``RING_TAIL``, some 35 cycles before the commit request. About 1.2 million cycles
      - short
    * - solver_drops_pending
      - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank

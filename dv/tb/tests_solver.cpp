@@ -2,6 +2,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <filesystem>
@@ -123,14 +124,6 @@ class SolverRun {
     bench.start(scenario_.rate, probe_first + kProbeSpectra + 2);
   }
 
-  // a second quiescent set the projection may have used instead
-  void set_alternative(const WeightSet& weights) {
-    alternative_weights = weights.to_host();
-    std::ofstream out(folder_ + "/" + stem_ + ".weights_alt", std::ios::binary);
-    out.write(reinterpret_cast<const char*>(alternative_weights.data()), alternative_weights.size());
-  }
-  std::vector<uint8_t> alternative_weights;
-
   std::function<void(uint64_t)> on_boundary;
   bool hold_output_ = true;
   unsigned channel_ = kChannel;
@@ -236,7 +229,6 @@ class SolverRun {
     if (projected) arguments += " --readback " + folder_ + "/" + stem_ + ".readback";
     if (expect_rank) arguments += " --expect-rank " + std::to_string(*expect_rank);
     if (!scenario_.target) arguments += " --no-target";
-    if (!alternative_weights.empty()) arguments += " --weights-alt " + folder_ + "/" + stem_ + ".weights_alt";
     run_python("dv/ref/qh_projector.py", arguments);
   }
 
@@ -253,8 +245,47 @@ class SolverRun {
   SampleFile samples_, probe_;
 };
 
+// what the requantization of the projected bank must show
+enum class Scaling {
+  unchecked,
+  outgrown,   // full-scale weights: some beam outgrew 12 bits and had its shift lowered
+  raised,     // small weights: every beam was scaled up into the top octave
+};
+
+// Every beam whose bank shift is not clamped has its largest part in the top octave of 12 bits, and a
+// saturation is counted only for a weight at a rail.
+void check_scaling(Harness& h, const SolverRun& run, Scaling scaling) {
+  const WeightSet& bank = *run.projected;
+  unsigned lowered = 0, raised = 0, rails = 0;
+  std::string beams;
+  for (unsigned b = 0; b < kBeams; ++b) {
+    int peak = 0;
+    for (const Complex& weight : bank.w[b]) {
+      peak = std::max({peak, std::abs(weight.re), std::abs(weight.im)});
+      rails += weight.re == 2047 || weight.re == -2048 || weight.im == 2047 || weight.im == -2048;
+    }
+    const unsigned before = run.quiescent.shift_of(b), after = bank.shift_of(b);
+    beams += " " + std::to_string(peak) + " at " + std::to_string(before) + "->" + std::to_string(after);
+    if (after > 0 && after < 15 && (peak < 1024 || peak > 2048))
+      fail("beam " + std::to_string(b) + " has its largest part at " + std::to_string(peak) + " with bank shift " +
+           std::to_string(after) + ", outside the top octave of 12 bits");
+    lowered += after < before;
+    raised += after > before;
+  }
+  const uint32_t saturations = h.axil.read(QH_CNT_SATURATIONS);
+  h.log("largest part and shift, quiescent to bank, per beam:" + beams + ", " + std::to_string(saturations) +
+        " saturations");
+  if (saturations > rails)
+    fail(std::to_string(saturations) + " saturations counted, only " + std::to_string(rails) + " weights at a rail");
+  if (scaling == Scaling::outgrown && lowered == 0)
+    fail("no projected beam outgrew 12 bits, so the saturation case was not reached");
+  if (scaling == Scaling::raised && raised != kBeams)
+    fail(std::to_string(raised) + " of 8 beams scaled up from small quiescent weights");
+}
+
 // the whole flow on one scenario: load, integrate, solve, commit, probe, compare with the reference
-void null_one(Harness& h, const Scenario& scenario, bool measure_latency = false) {
+void null_one(Harness& h, const Scenario& scenario, bool measure_latency = false,
+              Scaling scaling = Scaling::unchecked) {
   SolverRun run(h, scenario);
   run.load_weights();
   run.configure();
@@ -264,6 +295,7 @@ void null_one(Harness& h, const Scenario& scenario, bool measure_latency = false
   run.report_latency(measure_latency);
   run.read_projected();
   run.check_held_outputs();
+  if (scaling != Scaling::unchecked) check_scaling(h, run, scaling);
   run.evaluate();
   if (!h.axil.read(QH_CNT_COMMITS_APPLIED)) fail("no commit applied");
 }
@@ -279,13 +311,19 @@ QH_TEST(solver_inr40, 6000000) { null_one(h, Scenario{"inr40", 4096, 1, 0, "full
 QH_TEST(solver_four, 6000000) { null_one(h, Scenario{"four", 4096, 1, 0, "full", 4, true}); }
 QH_TEST(solver_four_wide, 6000000) { null_one(h, Scenario{"four_wide", 4096, 1, 0, "full", 19, true}); }
 QH_TEST(solver_near_pair, 6000000) { null_one(h, Scenario{"near_pair", 4096, 1, 0, "full", 5, true}); }
-QH_TEST(solver_small_weights_4096, 6000000) { null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}); }
+QH_TEST(solver_small_weights_4096, 6000000) {
+  null_one(h, Scenario{"inr25", 4096, 1, 0, "small", 6, true}, false, Scaling::raised);
+}
 QH_TEST(solver_onset_4096, 6000000) { null_one(h, Scenario{"onset", 4096, 1, 0, "full", 17, true}); }
 QH_TEST(solver_dead_elements_4096, 6000000) { null_one(h, Scenario{"dead", 4096, 1, 0, "full", 18, true}); }
 
 // the same checks on 1,024-spectrum windows, where the suppression is printed but not held to the target
-QH_TEST(solver_full_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "full", 7}); }
-QH_TEST(solver_small_weights, 1500000) { null_one(h, Scenario{"inr25", 1024, 1, 0, "small", 8}); }
+QH_TEST(solver_full_weights, 1500000) {
+  null_one(h, Scenario{"inr25", 1024, 1, 0, "full", 7}, false, Scaling::outgrown);
+}
+QH_TEST(solver_small_weights, 1500000) {
+  null_one(h, Scenario{"inr25", 1024, 1, 0, "small", 8}, false, Scaling::raised);
+}
 QH_TEST(solver_onset, 1500000) { null_one(h, Scenario{"onset", 1024, 1, 0, "full", 9}); }
 QH_TEST(solver_dead_elements, 1500000) { null_one(h, Scenario{"dead", 1024, 1, 0, "full", 10}); }
 
@@ -325,6 +363,11 @@ QH_TEST(solver_zero_then_interferer, 3000000) {
   h.log("after the zero window: SLOT_RESULT " + std::to_string(first));
   if (!(first & QH_SLOT_RESULT_VALID_MASK) || (first & QH_SLOT_RESULT_RANK_MASK) != 0)
     fail("the all-zero window did not give a valid rank-0 result");
+  // a zero matrix ends at once and keeps no column
+  if (first & (QH_SLOT_RESULT_ITERATIONS_MASK | QH_SLOT_RESULT_KEPT_MASK))
+    fail("the all-zero window gave " +
+         std::to_string((first & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT) +
+         " iterations and kept mask " + std::to_string((first & QH_SLOT_RESULT_KEPT_MASK) >> QH_SLOT_RESULT_KEPT_SHIFT));
   if (read_status(h) & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("slot uses projected weights after a rank-0 commit");
   run.finish();
   run.check_records();
@@ -401,6 +444,36 @@ Value run_forked(Harness& h, const std::function<Value()>& body) {
   return value;
 }
 
+// The projector writes the idle bank's shift word just before it requests the commit, so reads of the word
+// bound the request: after the issue of the last read that returns the old word, and no later than the
+// return of the first that does not. Bank 1 is the idle one after reset.
+constexpr uint32_t kIdleShift = QH_BANK_SHIFT_BASE + 4 * (32 + kSlot);
+
+struct RequestBounds {
+  uint64_t after = 0;
+  uint64_t by = 0;
+};
+
+// the same bounds on the change of any register
+std::optional<RequestBounds> watch_change(Harness& h, uint32_t address, uint32_t stale, uint64_t from,
+                                          uint64_t max_cycles) {
+  RequestBounds bounds{from, 0};
+  const uint64_t stop = h.cycle() + max_cycles;
+  while (h.cycle() < stop) {
+    const uint64_t issued = h.cycle();
+    if (h.axil.read(address) != stale) {
+      bounds.by = h.cycle();
+      return bounds;
+    }
+    bounds.after = issued;
+  }
+  return std::nullopt;
+}
+
+std::optional<RequestBounds> watch_request(Harness& h, uint32_t stale, uint64_t from, uint64_t max_cycles) {
+  return watch_change(h, kIdleShift, stale, from, max_cycles);
+}
+
 // the remap and load tests share one stimulus, and a first run finds the boundary at which the commit
 // applies so that the second can place its action against it
 const Scenario kRepeat{"inr25", 1024, 1, 0, "full", 14};
@@ -426,10 +499,30 @@ uint64_t commit_boundary(Harness& h, SolverRun& run) {
   return first;
 }
 
+// A written warm-start column has unit norm, while the words of a slot never written keep their random
+// contents from reset.
+unsigned written_columns(Harness& h) {
+  unsigned written = 0;
+  for (unsigned k = 0; k < 4; ++k) {
+    double norm = 0;
+    for (unsigned i = 0; i < kInputs; ++i) {
+      const uint32_t word = h.axil.read(QH_WARM_Q_BASE + 4 * (kSlot * 128 + k * 32 + i));
+      const double re = int16_t(word & 0xffff) / 16384.0, im = int16_t(word >> 16) / 16384.0;
+      norm += re * re + im * im;
+    }
+    norm = std::sqrt(norm);
+    const bool unit = std::abs(norm - 1.0) <= 0.01;
+    h.log("warm-start column " + std::to_string(k) + " of slot 0: norm " + std::to_string(norm) +
+          (unit ? ", written" : ", not written"));
+    written += unit;
+  }
+  return written;
+}
+
 // slot 0 moves from channel 77 to channel 180, and the move takes effect at the boundary placed against
-// the commit boundary
-void remap_against_commit(Harness& h, const char* name, const std::function<uint64_t(uint64_t)>& place,
-                          const Scenario& scenario = kRepeat) {
+// the commit boundary; returns the warm-start columns of slot 0 that were written
+unsigned remap_against_commit(Harness& h, const char* name, const std::function<uint64_t(uint64_t)>& place,
+                              const Scenario& scenario = kRepeat) {
   SolverRun run(h, scenario);
   setup_repeat(h, run);
   run.start();
@@ -456,9 +549,7 @@ void remap_against_commit(Harness& h, const char* name, const std::function<uint
   h.sink.check = true;
   h.checker.check_pending(h);
   h.log("output checker: " + std::to_string(h.checker.matched()) + " spectra bit-exact on quiescent weights");
-  for (unsigned n = 0; n < 4; ++n)
-    h.log("warm-start Q word " + std::to_string(n) + " after the remap: " +
-          std::to_string(h.axil.read(QH_WARM_Q_BASE + 4 * (kSlot * 128 + n))));
+  return written_columns(h);
 }
 
 }  // namespace
@@ -467,9 +558,11 @@ QH_TEST(solver_remap_at_commit, 1600000) {
   remap_against_commit(h, "remap at the commit boundary", [](uint64_t first) { return first; });
 }
 
+// the solve ends after the remap, so it must leave the warm-start store as reset left it
 QH_TEST(solver_remap_in_flight, 1600000) {
-  remap_against_commit(h, "remap while the solve is in flight",
-                       [](uint64_t first) { return 1024 + (first - 1024) / 2; });
+  const unsigned written = remap_against_commit(h, "remap while the solve is in flight",
+                                                [](uint64_t first) { return 1024 + (first - 1024) / 2; });
+  if (written) fail("the solve refused by the remap wrote " + std::to_string(written) + " warm-start columns");
 }
 
 // at rank 4 the projector runs longer than a full-rate spectrum, so the boundary before the commit
@@ -479,20 +572,101 @@ QH_TEST(solver_remap_projection, 1600000) {
   remap_against_commit(h, "remap while the projector runs", [](uint64_t first) { return first - 1; }, four);
 }
 
-// a weight load to the nulled channel issued in the spectrum before the commit, while the projector holds it
+namespace {
+
+// projector at rank 1, from the solver unit document
+constexpr uint64_t kProjectorRank1 = 574;
+// least wait, past the unlocked group latency, that shows the group was held
+constexpr uint64_t kHeldMargin = 64;
+
+struct ProjectionTiming {
+  uint64_t first = 0;       // first spectrum on new weights
+  RequestBounds request;    // commit request, in cycles after the window-end boundary
+};
+
+// forked at the window-end boundary, ahead of the reload of the second run
+ProjectionTiming projection_timing(Harness& h, SolverRun& run, uint32_t stale) {
+  if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
+  const ProjectionTiming timing = run_forked<ProjectionTiming>(h, [&h, &run, stale] {
+    const uint64_t close = run.bench.boundary_cycle(run.window_end);
+    const auto seen = watch_request(h, stale, close, 80000);
+    if (!seen) fail("first run: bank 1 shift word did not change after the close");
+    ProjectionTiming found{0, {seen->after - close, seen->by - close}};
+    for (uint64_t boundary = run.bench.boundaries() + 1; boundary <= run.probe_first; ++boundary) {
+      if (!run.bench.wait_boundaries(boundary, 100000)) break;
+      if (run.first_new_spectrum()) {
+        found.first = run.report_latency(false);
+        return found;
+      }
+    }
+    fail("first run: channel " + std::to_string(kChannel) + " never left its quiescent weights");
+  });
+  h.log("first run: commit requested " + std::to_string(timing.request.after) + " to " +
+        std::to_string(timing.request.by) + " cycles after the window-end boundary, applied at boundary " +
+        std::to_string(timing.first));
+  return timing;
+}
+
+}  // namespace
+
+// A reload of the nulled channel is placed so that, unheld, its group would land halfway through the
+// projector's quiescent reads. The lock must hold it to the last read, so the projection is the old set's.
 QH_TEST(solver_load_during_projection, 1600000) {
   SolverRun run(h, kRepeat);
   setup_repeat(h, run);
+  const uint32_t stale = h.axil.read(kIdleShift);
   WeightSet reloaded = run.quiescent;
   for (unsigned b = 0; b < kBeams; ++b) reloaded.w[b] = run.quiescent.w[(b + 3) % kBeams];
-  run.set_alternative(reloaded);
   run.start();
-  const uint64_t first = commit_boundary(h, run);
-  if (!run.bench.wait_boundaries(first, 2000000)) fail("stream stalled");
-  h.step(200);
+
+  // group latency at full-rate input, on the other channel with the set it already holds
+  if (!run.bench.wait_boundaries(run.window_end - 64, 1400000)) fail("stream stalled before the close");
+  const uint32_t before = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  h.ring.load(kOtherChannel, run.quiescent);
+  const uint64_t probe_issued = h.cycle();
+  const auto unheld = watch_change(h, QH_CNT_WEIGHT_GROUPS, before, probe_issued, 20000);
+  if (!unheld) fail("the group for channel " + std::to_string(kOtherChannel) + " did not land");
+  const uint64_t latency = unheld->by - probe_issued;
+  h.log("group of channel " + std::to_string(kOtherChannel) + " landed " +
+        std::to_string(unheld->after - probe_issued) + " to " + std::to_string(latency) + " cycles after RING_TAIL");
+
+  const ProjectionTiming timing = projection_timing(h, run, stale);
+  const uint64_t close = run.bench.boundary_cycle(run.window_end);
+  const uint64_t request = close + (timing.request.after + timing.request.by) / 2;
+  if (request < h.cycle() + kProjectorRank1 + latency + 100)
+    fail("the commit request came too soon to place the reload");
   const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  h.step(request - kProjectorRank1 / 2 - latency - h.cycle());
   h.ring.load(kChannel, reloaded);
+  const uint64_t issued = h.cycle();
+
+  // the group and the commit request, polled in turn
+  RequestBounds landed{issued, 0}, requested{issued, 0};
+  const uint64_t stop = h.cycle() + 20000;
+  while ((!landed.by || !requested.by) && h.cycle() < stop) {
+    if (!landed.by) {
+      const uint64_t at = h.cycle();
+      if (h.axil.read(QH_CNT_WEIGHT_GROUPS) != groups) landed.by = h.cycle();
+      else landed.after = at;
+    }
+    if (!requested.by) {
+      const uint64_t at = h.cycle();
+      if (h.axil.read(kIdleShift) != stale) requested.by = h.cycle();
+      else requested.after = at;
+    }
+  }
+  if (!landed.by) fail("the reload's group did not land");
+  if (!requested.by) fail("bank 1 shift word did not change, so the commit request cannot be placed");
+  h.log("reload at cycle " + std::to_string(issued) + ": group landed " + std::to_string(landed.after - issued) +
+        " to " + std::to_string(landed.by - issued) + " cycles after RING_TAIL, commit requested " +
+        std::to_string(requested.after - issued) + " to " + std::to_string(requested.by - issued));
+  if (landed.after < issued + latency + kHeldMargin)
+    fail("the group landed within " + std::to_string(landed.by - issued) + " cycles against " +
+         std::to_string(latency) + " on a free channel, so the projector's lock did not hold it");
+
   run.finish();
+  if (landed.after >= run.bench.boundary_cycle(timing.first))
+    fail("the group was held past the commit boundary, not released at the projector's last read");
   if (h.axil.read(QH_CNT_WEIGHT_GROUPS) != groups + 1) fail("the weight load did not land");
   run.read_projected();
   run.check_held_outputs();
@@ -502,8 +676,8 @@ QH_TEST(solver_load_during_projection, 1600000) {
       if (word != weight_window_word(reloaded.w[b][i])) fail("quiescent store does not hold the reloaded set");
     }
 
-  // the projection must come from one of the two quiescent sets, never a mix
-  run.evaluate();
+  // rank, invariant and look gain against the projection of the set in force before the reload
+  run.evaluate(1);
 }
 
 QH_TEST(solver_drops_pending, 1600000) {
@@ -526,30 +700,6 @@ QH_TEST(solver_drops_pending, 1600000) {
 }
 
 namespace {
-
-// The projector writes the idle bank's shift word just before it requests the commit, so reads of the word
-// bound the request: after the issue of the last read that returns the old word, and no later than the
-// return of the first that does not. Bank 1 is the idle one after reset.
-constexpr uint32_t kIdleShift = QH_BANK_SHIFT_BASE + 4 * (32 + kSlot);
-
-struct RequestBounds {
-  uint64_t after = 0;
-  uint64_t by = 0;
-};
-
-std::optional<RequestBounds> watch_request(Harness& h, uint32_t stale, uint64_t from, uint64_t max_cycles) {
-  RequestBounds bounds{from, 0};
-  const uint64_t stop = h.cycle() + max_cycles;
-  while (h.cycle() < stop) {
-    const uint64_t issued = h.cycle();
-    if (h.axil.read(kIdleShift) != stale) {
-      bounds.by = h.cycle();
-      return bounds;
-    }
-    bounds.after = issued;
-  }
-  return std::nullopt;
-}
 
 // a first run without aborts, forked before the close, finds how long after the window-end boundary the
 // commit is requested
