@@ -378,7 +378,7 @@ not with its own data.
      - checks
      - list
    * - cov_stagger_1024
-     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters. Spectra 1 to 991 are cut, so every slot accumulates in every spectrum from 992 to the end, a window's length
+     - 32 slots at the nominal rate, N_int 1024: records in slot order, each in the spectrum after its window, all complete and exact, 32 closes solved, no ACM overrun, all counters. Once the 32 solves have finished, one statistics record is taken, and each slot's lambdas and sigma^2 are held against eigh of its window's exact sums (section Statistics records and active bank), which checks the triangle the solver read against the model. Spectra 1 to 991 are cut, so every slot accumulates in every spectrum from 992 on. The stream ends 30 spectra after slot 31's close, before slot 0 closes again, which leaves slot 31's solve and the record their time
      - short
    * - cov_stagger_1056
      - the same with N_int 1056 (P = 33), cut up to spectrum 1022
@@ -402,7 +402,7 @@ not with its own data.
      - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
      - short
    * - cov_export_stall
-     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete. Spectra 1 to 909 are cut. The read of a row in S2 (section Cover points) depends on the random write-ready pattern, and seed 1 reaches it with this length
+     - write data ready 3% of cycles over slot 0's close gives a truncated record, counted as done as well as truncated, awready held past AW_TIMEOUT over slot 1's gives a skipped export, slots 2 and 3 complete. Slot 1's record region receives exactly one burst, at its header address, with every strobe off and its response taken. Spectra 1 to 909 are cut. The read of a row in S2 (section Cover points) depends on the random write-ready pattern, and seed 1 reaches it with this length
      - short
    * - cov_export_busy
      - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete. Spectra 1 to 991 are cut
@@ -435,7 +435,7 @@ not with its own data.
      - the same checks with four interferers spread over 10 to 40 dB INR
      - long
    * - solver_small_weights_4096
-     - inr25 with weights of magnitude 128
+     - inr25 with weights of magnitude 128, and the requantization checks of solver_small_weights
      - long
    * - solver_onset_4096
      - the onset scenario, the interferer switching on at spectrum 2,048 of the window
@@ -444,7 +444,7 @@ not with its own data.
      - the dead scenario, inputs 5, 17 and 30 at zero
      - long
    * - solver_full_weights, solver_small_weights
-     - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed
+     - inr25 on 1,024-spectrum windows with full-scale and small weights: invariant and look gain held, suppression printed. In the read-back bank every beam whose shift is not clamped has its largest part between 1024 and 2048, and ``CNT_SATURATIONS`` counts no more weights than sit at a rail. With full-scale weights at least one beam must have a bank shift below its quiescent shift, so a beam outgrew 12 bits, and with small weights every beam must have been scaled up. With seed 1 every beam goes from shift 7 to 6 with full-scale weights and from 3 to 6 with small ones
      - short
    * - solver_onset
      - interferer switching on mid-window
@@ -456,7 +456,7 @@ not with its own data.
      - four interferers at the nominal rate, rank 4 and 8 iterations required, close to first spectrum on new weights measured against 40,000 cycles. The window runs at one beat a cycle up to spectrum 1,000 and at the nominal rate from there on, so the close and the 24 spectra before it are at the nominal rate. It simulates about 1.3 million cycles and still reaches its checks, its measured latency and its cover points
      - short
    * - solver_zero_then_interferer
-     - a valid rank-0 result and quiescent weights after the zero window, the next window nulled at rank 1
+     - a valid rank-0 result with zero iterations and no kept column, and quiescent weights, after the zero window, and the next window nulled at rank 1
      - short
    * - solver_params_sampled
      - one column and eight iterations on random samples, with ``SOLVER_MAX_ITER`` 2 and ``SOLVER_COLUMNS`` 4 written about 20 cycles after ``STATUS.SOLVER_BUSY`` is seen: ``SLOT_RESULT`` shows eight iterations and column 0 alone kept, as sampled at the start (tolerance 0 never ends the loop early). Only every 64th spectrum of the window and its last 16 are whole, and the others are cut after channel 0. The run reaches the same checks and cover points as the run on whole spectra
@@ -468,10 +468,10 @@ not with its own data.
      - a first run finds the commit boundary, the second moves slot 0 to channel 180 at that boundary: commit discarded, both channels on quiescent weights throughout. The first run is forked at the window-end boundary and stops at the first spectrum on new weights, so the test simulates one window, about 1.2 million cycles, and still reaches its checks and cover points
      - short
    * - solver_remap_in_flight
-     - the same move halfway through the solve, with the first run forked in the same way, in about 1.2 million cycles with the same checks and cover points
+     - the same move halfway through the solve, with the first run forked in the same way, in about 1.2 million cycles with the same checks and cover points. The solve ends with the slot's generation changed, so no warm-start column of slot 0 may have been written: none of the four reads back with unit norm (within 1%), as the random contents from reset never do
      - short
    * - solver_load_during_projection
-     - a reload of channel 77 in the spectrum before the commit: the load lands, and the projection comes from one set, never a mix. The commit boundary comes from a first run forked at the window-end boundary, and the test simulates about 1.2 million cycles with the same checks and cover points
+     - a reload of channel 77 with its beams rotated, placed against the projector's lock. A load of the set channel 180 already holds, shortly before the close, gives the group latency from ``RING_TAIL`` at full-rate input. A first run forked at the window-end boundary gives the commit request (from reads of the idle bank's shift word) and the commit boundary, and the reload is issued so that, unheld, its group would land 287 cycles before the request, halfway through the 574 cycles of the rank-1 projector. The group must land at least 64 cycles later than that latency, so it was held, and before the commit boundary. The load lands in the quiescent store, the outputs are bit-exact on one set per spectrum, and the bank is the projection of the set in force before the reload (rank 1, invariant and look gain against it). With seed 1 the unheld latency is 160 cycles, and the reload's group landed about 400 cycles after ``RING_TAIL``, some 35 cycles before the commit request. About 1.2 million cycles
      - short
    * - solver_drops_pending
      - output held low for 40 spectra across the commit: drops counted and flagged, every delivered spectrum on one bank
@@ -883,6 +883,13 @@ lambdas) / (32 - d) from the record
 sigma^2 against the least that orthonormal   the same tolerance
 kept columns allow (Ky Fan)
 ============================================ =====================================
+
+A window of noise alone is checked with ``--noise``, which leaves out the
+bound on kept lambdas within the reference rank, because columns whose
+eigenvalues lie close together seldom settle on eigenvectors in eight
+iterations (in cov_stagger_1024 the kept lambdas came out up to 5% below the
+eigenvalues). cov_stagger_1024 and cov_stagger_1056 check their windows this
+way, with alpha 0 as after reset.
 
 ``qh_ref_selftest.py`` also feeds the check values made from eigh, which must
 pass, and the same values with lambda 0 moved by 5% or the rank raised by one,
