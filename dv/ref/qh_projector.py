@@ -141,9 +141,6 @@ def evaluate(args):
     r = hermitian(real, imag)
     q, values, noise = projector(r, args.columns, args.alpha)
     rank = q.shape[1]
-    candidates = [("scenario weights", w, shifts)]
-    if args.weights_alt:
-        candidates.append(("reloaded weights", *weight_file(args.weights_alt)))
     w_eff = w / (2.0 ** shifts)[:, None]
     reference = project(w_eff, q)
     looks = [live(meta) * qh_array.steering(u, v) for u, v in meta["looks"]]
@@ -183,23 +180,6 @@ def evaluate(args):
     if args.readback:
         projected, bank_shifts = weight_file(args.readback)
         readback = projected / (2.0 ** bank_shifts)[:, None]
-
-        # the quiescent set whose projection the read-back weights are
-        errors = []
-        for label, cw, cs in candidates:
-            ref = project(cw / (2.0 ** cs)[:, None], q)
-            errors.append(max(np.linalg.norm(readback[b] - ref[b]) / max(np.linalg.norm(ref[b]), 1e-30)
-                              for b in range(8)))
-        best = int(np.argmin(errors))
-        if len(candidates) > 1:
-            print(f"  projection matches the {candidates[best][0]} (relative error "
-                  f"{', '.join(f'{e:.2e}' for e in errors)})")
-            if errors[best] > 0.05:
-                print("  FAIL projected weights match neither quiescent set")
-                ok = False
-        w, shifts = candidates[best][1], candidates[best][2]
-        w_eff = w / (2.0 ** shifts)[:, None]
-        reference = project(w_eff, q)
         worst = 0.0
         for b in range(8):
             ratio = np.linalg.norm(q.conj().T @ readback[b]) / np.linalg.norm(w_eff[b])
@@ -418,7 +398,6 @@ def main():
     check.add_argument("--summed-target", action="store_true",
                        help="hold the target on the output summed over the eight beams, not beam by beam")
     check.add_argument("--name", help="prefix of the MEASURED lines, the stem by default")
-    check.add_argument("--weights-alt", help="a second quiescent weight set the projection may have used")
     check.set_defaults(run=evaluate)
 
     ref = sub.add_parser("reference", help="reference projector on a scenario window")
