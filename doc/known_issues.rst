@@ -179,13 +179,6 @@ Weaknesses
        about 2 minutes alone, now about 16 s of CPU with its filler spectra
        cut) reached that limit once. A heavily loaded CI machine can fail a
        long test this way.
-   * - Export read in stage S2 reached by chance
-     - The cover point ``c_read_row_in_s2`` is reached only by
-       ``cov_export_stall``, through its random write-ready pattern. The test
-       reached it by chance before its filler spectra were cut, and the cut
-       length (spectrum 909) was chosen so that seed 1 still reaches it. A
-       change of that test's stimulus can lose the point, which
-       ``make coverage`` then reports.
    * - Output check after a run of drops
      - After dropped spectra, the testbench's output check takes the first
        expected spectrum that matches the delivered one. Where several

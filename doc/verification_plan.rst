@@ -347,7 +347,7 @@ Tests
 ~~~~~
 
 Tests listed as long are in ``dv/tb/tests_long.list`` because each simulates 3
-to 6 million cycles. The others take about 0.14 to 3.2 million. A long test
+to 6 million cycles. The others take about 0.12 to 3.2 million. A long test
 that misses a target is marked ``known-failure`` in its list.
 
 Where a test needs a window only to reach a close, it cuts the spectra it
@@ -366,7 +366,8 @@ Every test that cuts spectra was run alone on the coverage build
 makes all of its checks. Where a cut run no longer reaches a cover point or a
 line of its uncut run, another test of the list reaches it. Most such lines
 are entries of the reciprocal square root seed table, which a run reaches or
-not with its own data.
+not with its own data. The one exception is cov_export_read_in_pass, which
+was written with its spectra cut and has not been run uncut.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +405,9 @@ not with its own data.
      - short
    * - cov_export_busy
      - write data ready 0.1% of cycles from slot 0's close until four spectra after slot 1's: slot 0's record truncated, slot 1's export skipped while that record holds the write side and never started, slots 2 and 3 complete. Spectra 1 to 991 are cut
+     - short
+   * - cov_export_read_in_pass
+     - Write data ready is held low from each of the four closes of slots 0 to 3, so the export has read row 0 when the ACM stops waiting 1,024 cycles after the close and takes the slot for its start snapshot. Ready returns 1,007 cycles after slot 0's header address and one cycle later for each later slot, and the export's read of row 1 then meets that row in S0, S1, S2 and S3 of the pass in turn (section Cover points). These offsets were found by moving the release one cycle at a time on the coverage build. Each record is truncated after row 0 and exact up to there, there is no ACM overrun, and the outcome and export counters are as modelled. Only the start and close spectra of the four windows and the spectra from the first close on are whole
      - short
    * - export_period_two
      - ``EXPORT_PERIOD`` 2 with every slot but slot 3 enabled, slots 1, 6 and 20 mapped, at one beat a cycle until slots 0 to 7 have closed twice: exactly one record for each of slots 0 to 7 but 3, each for its second close and exact, none for a first close whatever its outcome, export and outcome counters. Whole spectra are the ones that carry a close, every 64th before the first close and the 40 after each close of a mapped slot, which outlast its solve. The others are cut after channel 0, and every sos waits 64 cycles. The run reaches the same checks and cover points as the run on whole spectra
@@ -1029,6 +1033,11 @@ schedule_stop_restart and counter_collision_closes have been run alone on the
 coverage build with seed 1, before and after most of their spectra were cut,
 and the others have not been run on it.
 
+cov_export_read_in_pass came after them. It was run alone on the coverage
+build with seeds 1 to 5 and 17, all passing, and every run hit each of
+``c_read_row_in_s0`` to ``_s3`` once. cov_export_stall, run alone there with
+seed 1 beside it, still hit ``c_read_row_in_s2`` once.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 16 56
@@ -1147,8 +1156,10 @@ and the others have not been run on it.
      - a port read of a row that the pass holds in S0, S1, S2 or S3 at the
        grant. Rows in S1 and S2 are forwarded from the write path, a row in
        S3 is read from the RAM, and a row in S0 is returned as it was before
-       that accumulation. The ACM unit testbench reaches all four, and
-       cov_export_stall reaches S2 once.
+       that accumulation. The ACM unit testbench reaches all four. At the
+       top level cov_export_read_in_pass reaches each of the four once by
+       construction, and cov_export_stall reaches S2 once through its random
+       write-ready pattern.
    * - ``c_collapse_column0`` to ``_column3``
      - ``qh_mgs_checker``
      - a column dropped by the collapse test in the Gram-Schmidt pass.

@@ -1,9 +1,11 @@
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <memory>
 #include <string>
 #include <vector>
 
+#include "Vqh_top.h"
 #include "cov_bench.h"
 #include "qh_regs.h"
 
@@ -285,6 +287,66 @@ QH_TEST(cov_export_busy, 400000) {
   if (summary.complete != 2) fail(std::to_string(summary.complete) + " complete records, expected 2");
   for (const SeenRecord& record : bench.records)
     if (record.slot == 1) fail("slot 1 export was started although the write side was busy");
+  final_checks(bench, summary);
+}
+
+// each slot's export read sent into the pass of its start snapshot, slot k's in stage Sk
+QH_TEST(cov_export_read_in_pass, 250000) {
+  CovSetup setup;
+  setup.slots = {0, 1, 2, 3};
+  setup.spectra = 3 * 32 + 1024 + 2;
+  setup.seed = 37;
+  const uint64_t first_close = 1024;
+  // Write data is held low from each close's hand-over, so the export stops after row 0 until the ACM takes
+  // the slot 1,024 cycles after the close. The release then places the read of row 1, and a one-cycle sweep
+  // on the coverage build put it in S0 at 1,007 cycles after the header address and in S3 at 1,010.
+  const std::array<uint64_t, 4> release_after = {1007, 1008, 1009, 1010};
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "export_read_in_pass"));
+  log_records(bench);
+  // whole spectra at the four window starts and from the first close on
+  for (uint64_t s = 1; s < first_close - 1; ++s)
+    if (s % 32 != 0 || s / 32 >= setup.slots.size()) bench.aborts[s] = {Abort::early_sos, 1};
+
+  bench.on_boundary = [&](uint64_t boundary) {
+    if (boundary < first_close || (boundary - first_close) % 32 != 0) return;
+    if ((boundary - first_close) / 32 < setup.slots.size()) h.memory.set_stalls(AxiStalls{0, 0, 1, 0, 0});
+  };
+  std::array<uint64_t, 4> header{};
+  uint64_t release = 0;
+  const size_t monitor = h.monitors.size();
+  h.monitors.push_back([&](Harness& harness) {
+    Vqh_top& top = harness.top();
+    const uint64_t offset = top.m_axi_awaddr - bench.export_base();
+    if (top.m_axi_awvalid && top.m_axi_awready && top.m_axi_awid == 1 && offset % qh_model::kRecordStride == 0 &&
+        offset / qh_model::kRecordStride < header.size()) {
+      const unsigned slot = unsigned(offset / qh_model::kRecordStride);
+      header[slot] = harness.cycle();
+      release = harness.cycle() + release_after[slot];
+    }
+    if (release && harness.cycle() == release) {
+      harness.memory.set_stalls(AxiStalls{});
+      release = 0;
+    }
+  });
+  bench.start(SourceRate::full, setup.spectra);
+  bench.finish();
+  h.monitors[monitor] = [](Harness&) {};
+  const RecordSummary summary = bench.check_records(true);
+
+  // more than row 0 written means that row 1 was read before the ACM took the slot
+  for (const SeenRecord& record : bench.records) {
+    unsigned written = 0;
+    while (written < qh_model::kTriEntries && record.strobes[1 + written]) ++written;
+    h.log("slot " + num(record.slot) + " header address at cycle " + num(header[record.slot]) + ", wready from " +
+          num(release_after[record.slot]) + " cycles later, " + num(written) + " entries written");
+    if (written != 16)
+      fail("slot " + num(record.slot) + " record has " + num(written) +
+           " entries before its truncation, expected row 0 alone");
+  }
+  if (summary.truncated != 4) fail(num(summary.truncated) + " truncated records, expected 4");
+  expect_register(h, QH_CNT_ACM_OVERRUN, 0, "CNT_ACM_OVERRUN");
   final_checks(bench, summary);
 }
 
