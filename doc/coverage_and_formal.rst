@@ -39,8 +39,9 @@ branches    both arms of every ``if`` and ``?:`` (Verilator's branch points)
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-Measured with ``make coverage`` in an early CI run, on the whole test list and
-every unit testbench of that time, all passing. Later CI runs, with more tests,
+Measured with ``make coverage`` as a stage of ``make ci``, on the tree before
+the statistics export and the cover points, with the whole test list and
+every unit testbench of that tree, all passing. Later CI runs, with more tests,
 gave slightly higher totals, and the README gives the latest ones (section
 Measured results). The unit ``common`` holds ``qh_fifo``, the RAM wrappers, the
 constant tables and ``qh_top``.

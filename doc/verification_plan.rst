@@ -1016,25 +1016,33 @@ A close is classed by its outcome, and a short outcome by its cause. It is
 before the close was carried out. Pairs are two consecutive closes of the
 block, whatever their slots.
 
-The third column names the tests that reached each point in an earlier run of
-``make coverage``, or says why none does. Eight tests came after that run
+The third column names the tests that reached each point in the
+``make coverage`` run (``JOBS=2``) of the tree that first held the cover
+points, or says why none does. That tree had 86 points. The three added since
+(``c_mark_full``, ``c_stats_skip_busy`` and ``c_stats_skip_timeout``) were
+first hit in the coverage stage of a later ``make ci`` run. Its report sums the
+hits over all tests and does not show which test reached them. Eight tests that
+reach the earlier points came after the ``make coverage`` run
 (solver_remap_projection, solver_abort_sos_pending,
 solver_abort_channel_pending, close_outcome_pairs, drop_fill_gap,
-cov_export_busy, solver_collapse_first_column and cov_export_timeout_due).
-They were run alone on the coverage build, all passing, and every point named
-for them below was hit in that run. The two abort tests were also run with
-seeds 2 to 8 and close_outcome_pairs with seeds 2 to 4, each hitting the same
-points. The abort tests have since been changed to place the commit request
-by seed. Later the first runs of the abort, remap and load tests were forked,
-review_collapse_rank was put on one stream and solver_latency was moved to one
-beat a cycle up to spectrum 1,000. These eight tests were run alone on the
-coverage build with seed 1 before and after that change. After it each hit
+cov_export_busy, solver_collapse_first_column and cov_export_timeout_due). They
+were run alone on the coverage build, all passing, and every point named for
+them below was hit in that run. The two abort tests were also run with seeds 2
+to 8 and close_outcome_pairs with seeds 2 to 4, each hitting the same points.
+The ``make ci`` run that gave the figure in the README (section Measured
+results, 86 of 89 points hit and 3 unreachable by design) was of a tree that
+held all eight tests, before the changes described next. The abort tests have
+since been changed to place the commit request by seed. Later the first runs of
+the abort, remap and load tests were forked, review_collapse_rank was put on
+one stream and solver_latency was moved to one beat a cycle up to spectrum
+1,000. The eight tests that these changes shortened were run alone on the
+coverage build with seed 1 before and after the changes. Afterwards each hit
 every user, line and branch point it hit before, with one exception. The new
 inr25 window of review_collapse_rank no longer reaches one case line of
-``qh_rsqrt_seed.sv`` (line 27), which review_late_close_or still reaches. The
-full ``make coverage`` has not been repeated with them. A point without a test
-would be listed in ``dv/coverage/cover_waivers.txt`` as ``no test yet``, and
-none is.
+``qh_rsqrt_seed.sv`` (line 27), which review_late_close_or still reaches. No
+cover point figure of a full ``make coverage`` has been recorded with them. A
+point without a test would be listed in ``dv/coverage/cover_waivers.txt`` as
+``no test yet``, and none is.
 
 The tests of ``dv/tb/tests_host_gaps.cpp`` came later still. Of them,
 export_period_two, stale_revert_projected, solver_params_sampled,

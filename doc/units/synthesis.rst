@@ -120,9 +120,11 @@ between 5 and 9. The run before it, on the RTL before those changes, gave
 The worst setup path is now the Newton step of the scalar unit of ``qh_mgs``
 (``newton_step_q[0]`` to ``low1_q[23]``, +111.1 ps), followed by the state
 register of its controller (+113.9 ps) and the four-beat accumulator of
-``qh_bf`` (``u_bf/u_acc.acc[52]`` to ``acc[76]``, +116.1 ps).
-The earlier run on the RTL before the statistics export missed by 5.6 ps in the first multiply stage of
-a ``qh_mvu`` lane, which the engine rework removed.
+``qh_bf`` (``u_bf/u_acc.acc[52]`` to ``acc[76]``, +116.1 ps). In this run
+every endpoint of ``qh_mvu`` meets setup. A run on the RTL before the
+statistics export and the engine rework missed by 5.6 ps in the first multiply
+stage of a ``qh_mvu`` lane, and the rework removed that stage. The lanes
+(``mvu_lane``) have not been laid out.
 
 At the top every macro pin is driven by a flop, so the port-to-macro hold
 failures of the unit runs do not appear. The worst hold path runs from the
@@ -259,10 +261,10 @@ Hold failures
 Every hold failure of the unit runs goes from an input port straight to a
 macro pin (``triangle.rd_row`` to the triangle RAM in ``qh_bfp``,
 ``wproj.p_wdata`` to the projected bank in ``qh_wstore``, ``snap.rd_en`` in
-``qh_ingest``, ``hostrd.addr`` in ``qh_mgs``). The macros need 50 ps of hold against the
-20 ps minimum input delay. Inside the top these pins are driven by flops of
-the neighbouring unit, and the full run has no hold failure, so no RTL change
-is needed for them.
+``qh_ingest``, ``hostrd.addr`` in ``qh_mgs``). The macros need 50 ps of hold
+against the 20 ps minimum input delay. Inside the top these pins are driven by
+flops of the neighbouring unit, and the full run has no hold failure, so no
+RTL change is needed for them.
 
 Storage
 -------
@@ -381,8 +383,8 @@ qh_acm      128,421 ``acm_ctrl`` (17,792),         the entry registers its opera
                                                    (151 macros) are not laid out.
 qh_mvu      83,227  ``mvu_lane`` (13,157, one of   ``qh_mvu`` itself is only wiring. The
                     2), ``mvu_file`` (44,432),     lanes register their operands, so the MAC
-                    ``mvu_datapath`` (about        pipeline lies whole in the lane run. The
-                    5,200), ``mvu_seq`` (4,136),   operand path from the sequencer through
+                    ``mvu_datapath`` (6,713),      pipeline lies whole in the lane run. The
+                    ``mvu_seq`` (4,136),           operand path from the sequencer through
                     ``mvu_tri`` (3,702),           the read select of the vector files and
                     ``mvu_norm`` (1,510)           the operand select in ``mvu_datapath``
                                                    into those registers is split between
@@ -438,13 +440,13 @@ qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
 Every design in the table meets every layout criterion, on the present RTL.
-Each sub-unit took 10 to 45 minutes on the shared machine, ``qh_sched``
-50 minutes, and ``qh_dma`` 3.6 hours and ``qh_bf_out`` 4.5 hours on a
-machine loaded by three layouts and several simulation builds. A hold slack of +0.0 ps
-belongs to a port-to-port path with no cell, such as ``seq_ctl`` to
-``lane_ctl`` in ``qh_mvu_datapath`` or ``m_axi_rdata`` to ``wload.st_data``
-in ``qh_dma``, where the 20 ps minimum input delay and the -20 ps minimum
-output delay cancel.
+Every sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
+and ``qh_sched`` took 50 minutes. ``qh_dma`` took 3.6 hours and ``qh_bf_out``
+4.5 hours on a machine loaded by three layouts and several simulation builds.
+A hold slack of +0.0 ps belongs to a port-to-port path with no cell, such as
+``seq_ctl`` to ``lane_ctl`` in ``qh_mvu_datapath`` or ``m_axi_rdata`` to
+``wload.st_data`` in ``qh_dma``, where the 20 ps minimum input delay and the
+-20 ps minimum output delay cancel.
 
 The designs laid out before, ``qh_sched`` and ``qh_regs`` on the RTL before
 the statistics export and ``qh_dma`` before its skip output was registered,
@@ -454,14 +456,16 @@ edge. Those results are superseded by the change below. ``qh_sched`` and
 sub-units have not.
 
 ``qh_wstore_read`` stopped in pin placement, because its 3,520 ports need a
-die edge of 338 um and a 40% die of its 2,832 cells offers 112 um. The
-config now gives the designs whose ports outnumber the die edge at 40% a
-lower utilization (``PIN_LIMITED`` in ``syn/config.mk``: ``wstore_read``,
+die edge of 338 um and a 40% die of its 2,832 cells offers 112 um. The config
+now gives the designs whose ports outnumber the die edge at 40% a lower
+utilization (``PIN_LIMITED`` in ``syn/config.mk``: ``wstore_read``,
 ``wstore_row``, ``wstore_host``, ``wstore_stage`` and ``acm_rdport``, from
-their port counts of 3,203 to 7,833). Their cells are still placed at the
-same density, so only the wires to the ports grow. None of them has run
-with it yet. ``wstore_ram`` has 17,440 ports, but its 31 macros give it a
-die large enough.
+their port counts of 3,203 to 7,833). Their cells are still placed at the same
+density, so only the wires to the ports grow. ``wstore_row`` has run with it
+and reached detailed routing, where its router was stopped by the kernel's
+out-of-memory killer at 10.6 GB (Known issues, section Checks not run or not
+in CI). The others have not run with it yet. ``wstore_ram`` has 17,440 ports,
+but its 31 macros give it a die large enough.
 
 The port delays are taken from the clock at one flop of the design (the
 ``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), because
@@ -577,11 +581,11 @@ target         netlist     result   run time and peak memory
 ``gate-reset`` earlier     passed   5 minutes, 7.4 GB in the Icarus compile
 ============== =========== ======== ===========================================
 
-The netlist before the splits holds 706,155 cells, of which 85,075 are flops, and 215
-macros. ``gate-flat`` turns it into 1,648,750 gates in 3 minutes. Verilating
-the units then takes 7.5 minutes (``qh_bf`` is the largest at 4.7 minutes and
-3.0 GB allocated), compiling them 11 minutes, the top build one minute and
-the test itself 1.3 minutes.
+The netlist before the splits holds 706,155 cells, of which 85,075 are
+flops, and 215 macros. ``gate-flat`` turns it into 1,648,750 gates in
+3 minutes. Verilating the units then takes 7.5 minutes (``qh_bf`` is the
+largest at 4.7 minutes and 3.0 GB allocated), compiling them 11 minutes, the
+top build one minute and the test itself 1.3 minutes.
 
 Not run
 -------
