@@ -766,9 +766,23 @@ void Harness::measure(const std::string& name, double value, const std::string& 
   if (!met) misses_.push_back(name);
 }
 
-void Harness::check_reset_outputs() {
-  Vqh_top& t = *top_;
-  struct Output { const char* name; bool value; } outputs[] = {
+void drive_reset_inputs(Vqh_top& t) {
+  t.s_axis_tvalid = 0;
+  t.m_axis_tready = 0;
+  t.s_axil_awvalid = 0;
+  t.s_axil_wvalid = 0;
+  t.s_axil_bready = 0;
+  t.s_axil_arvalid = 0;
+  t.s_axil_rready = 0;
+  t.m_axi_awready = 0;
+  t.m_axi_wready = 0;
+  t.m_axi_bvalid = 0;
+  t.m_axi_arready = 0;
+  t.m_axi_rvalid = 0;
+}
+
+std::vector<PortLevel> handshake_outputs(const Vqh_top& t) {
+  return {
       {"s_axis_tready", bool(t.s_axis_tready)},   {"m_axis_tvalid", bool(t.m_axis_tvalid)},
       {"s_axil_awready", bool(t.s_axil_awready)}, {"s_axil_wready", bool(t.s_axil_wready)},
       {"s_axil_bvalid", bool(t.s_axil_bvalid)},   {"s_axil_arready", bool(t.s_axil_arready)},
@@ -776,7 +790,10 @@ void Harness::check_reset_outputs() {
       {"m_axi_wvalid", bool(t.m_axi_wvalid)},     {"m_axi_bready", bool(t.m_axi_bready)},
       {"m_axi_arvalid", bool(t.m_axi_arvalid)},   {"m_axi_rready", bool(t.m_axi_rready)},
   };
-  for (const Output& output : outputs)
+}
+
+void Harness::check_reset_outputs() {
+  for (const PortLevel& output : handshake_outputs(*top_))
     if (output.value) fail(std::string(output.name) + " high during reset at cycle " + std::to_string(cycle_));
 }
 
@@ -787,18 +804,7 @@ void Harness::tick() {
   // inputs for this cycle
   t.rst_n = !reset_now;
   if (reset_now) {
-    t.s_axis_tvalid = 0;
-    t.m_axis_tready = 0;
-    t.s_axil_awvalid = 0;
-    t.s_axil_wvalid = 0;
-    t.s_axil_bready = 0;
-    t.s_axil_arvalid = 0;
-    t.s_axil_rready = 0;
-    t.m_axi_awready = 0;
-    t.m_axi_wready = 0;
-    t.m_axi_bvalid = 0;
-    t.m_axi_arready = 0;
-    t.m_axi_rvalid = 0;
+    drive_reset_inputs(t);
   } else {
     source.drive(*this);
     sink.drive(*this);

@@ -31,6 +31,14 @@ struct TestFailure : std::runtime_error {
 [[noreturn]] void fail(const std::string& reason);
 void require(bool condition, const std::string& reason);
 
+// the valid and ready inputs held low in reset, and the valid and ready outputs that must be low in reset
+struct PortLevel {
+  const char* name;
+  bool value;
+};
+void drive_reset_inputs(Vqh_top& top);
+std::vector<PortLevel> handshake_outputs(const Vqh_top& top);
+
 template <typename Integer, typename = std::enable_if_t<std::is_integral_v<Integer>>>
 std::string num(Integer value) {
   return std::to_string(value);

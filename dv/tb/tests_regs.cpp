@@ -944,27 +944,10 @@ struct FirstCycle {
 void check_reset_entry(Harness& h, Findings& findings, const std::string& name) {
   Vqh_top& t = h.top();
   t.rst_n = 0;
-  t.s_axis_tvalid = 0;
-  t.m_axis_tready = 0;
-  t.s_axil_awvalid = 0;
-  t.s_axil_wvalid = 0;
-  t.s_axil_bready = 0;
-  t.s_axil_arvalid = 0;
-  t.s_axil_rready = 0;
-  t.m_axi_awready = 0;
-  t.m_axi_wready = 0;
-  t.m_axi_bvalid = 0;
-  t.m_axi_arready = 0;
-  t.m_axi_rvalid = 0;
+  drive_reset_inputs(t);
   t.eval();
-  const std::pair<const char*, bool> outputs[] = {
-      {"s_axis_tready", t.s_axis_tready},   {"m_axis_tvalid", t.m_axis_tvalid}, {"s_axil_awready", t.s_axil_awready},
-      {"s_axil_wready", t.s_axil_wready},   {"s_axil_bvalid", t.s_axil_bvalid}, {"s_axil_arready", t.s_axil_arready},
-      {"s_axil_rvalid", t.s_axil_rvalid},   {"m_axi_awvalid", t.m_axi_awvalid}, {"m_axi_wvalid", t.m_axi_wvalid},
-      {"m_axi_bready", t.m_axi_bready},     {"m_axi_arvalid", t.m_axi_arvalid}, {"m_axi_rready", t.m_axi_rready},
-  };
-  for (const auto& [port, value] : outputs)
-    findings.check(!value, name + ": " + port + " high in the first cycle of reset");
+  for (const PortLevel& output : handshake_outputs(t))
+    findings.check(!output.value, name + ": " + output.name + " high in the first cycle of reset");
 }
 
 void reset_case(Harness& h, BusWatch& bus, Findings& findings, const ResetCase& c) {
