@@ -199,6 +199,15 @@ count. Each close yields its outcome (unmapped, short, clipped, overrun or
 solved), the list of spectra it summed and its export record, built beat for
 beat in the host memory format.
 
+The model raises a slot's failure count at every short, clipped and overrun
+close, holds it at 15 and clears it at a remap or an applied commit. A solved
+close leaves it unchanged. The commit request is not visible at the ports.
+A test that compares the count after a solve therefore stops the input, waits
+until the projector has written the shift word of the idle bank, which comes
+just before the request, and reports the request to the model. The model
+decides the commit at the next boundary, after any remap there, and applies it
+only when the slot's generation still equals that of the solved window.
+
 The bench (``dv/tb/cov_bench.h``) feeds the model from the accepted beats in
 stream order, together with every register write that affects the schedule or
 the table, and rejects a write that lands within eight cycles of a boundary
@@ -218,14 +227,16 @@ compared. At the end the export counters must equal the complete, truncated
 and missing records, and the outcome, ACM overrun and stale counters must equal
 the model's.
 
-The model has its own self-test (``dv/model/qh_model_cov_test.cpp``), built with
-g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts and
-overruns, aborts and overruns on a slot's start and close spectra, every other
-spectrum lost, remaps, unmapped slots, the clip and stale rules and an N_int
-restart, each window against a direct sum over the spectra it captured. The
-windows the restart drops must add no outcome and no failure count. Given
-the repository root and a folder, it also compares one window with the sums
-numpy computes from the generator's own file.
+The model has its own self-test (``dv/model/qh_model_cov_test.cpp``), built
+with g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts
+and overruns, aborts and overruns on a slot's start and close spectra, every
+other spectrum lost, remaps, unmapped slots, the clip and stale rules, the
+failure count through a solve, an overrun during it, a remap, a discarded and
+an applied commit and saturation, and an N_int restart, each window against a
+direct sum over the spectra it captured. The windows the restart drops must add
+no outcome and no failure count. Given the repository root and a folder, it
+also compares one window with the sums numpy computes from the generator's own
+file.
 
 Scenarios and reference projector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -151,10 +151,29 @@ void CovModel::apply_table() {
   commit_requested_ = false;
 }
 
+// a saturated count stays at 15 and fires no further stale event until it is cleared
 void CovModel::count_failure(int slot) {
   SlotState& state = slots_[slot];
+  if (state.failures == 15) return;
   ++state.failures;
   if (stale_limit_ != 0 && state.failures == stale_limit_) ++counters_.stale_events;
+}
+
+void CovModel::request_commit(int slot) {
+  require(solve_ && solve_->slot == slot && !solve_->requested, "commit request with no solve of that slot");
+  solve_->requested = true;
+}
+
+// only an applied commit clears the failure count, and a discarded one leaves it to the remap that caused it
+void CovModel::decide_commit() {
+  SlotState& state = slots_[solve_->slot];
+  if (state.generation == solve_->generation) {
+    state.failures = 0;
+    ++counters_.commits_applied;
+  } else {
+    ++counters_.commits_discarded;
+  }
+  solve_.reset();
 }
 
 void CovModel::restart_schedule() {
@@ -196,6 +215,7 @@ void CovModel::boundary() {
 
   set_start_ = set_close_ = 0;
   if (commit_requested_) apply_table();
+  if (solve_ && solve_->requested) decide_commit();
   if (enable_rise_ || (nint_change_ && enable_written_)) {
     restart_schedule();
     enable_rise_ = false;
@@ -313,7 +333,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
   switch (close.outcome) {
     case Outcome::solved:
       ++counters_.solved;
-      state.failures = 0;
+      solve_ = Solve{slot, state.window_generation, false};
       break;
     case Outcome::unmapped: ++counters_.unmapped; break;
     case Outcome::short_window: ++counters_.short_window; break;

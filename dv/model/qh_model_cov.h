@@ -77,6 +77,8 @@ struct Counters {
   uint64_t acm_overrun = 0;
   uint64_t aborted = 0;
   uint64_t stale_events = 0;
+  uint64_t commits_applied = 0;
+  uint64_t commits_discarded = 0;
 };
 
 // export record as it lands in host memory
@@ -108,6 +110,8 @@ class CovModel {
   void write_export_period(unsigned period);
   void write_export_enable(uint32_t slot_mask);
   void set_solver_busy(bool busy) { solver_busy_ = busy; }
+  // the projector has requested the commit of the slot's latest solved close, decided at the next boundary
+  void request_commit(int slot);
 
   // stream events: boundary, the snapshots of mapped channels, then the fate
   void boundary();
@@ -188,6 +192,7 @@ class CovModel {
   void start_window(int slot, const Half& half);
   void add_snapshot(int slot, const Half& half);
   void count_failure(int slot);
+  void decide_commit();
 
   unsigned nint_ = 1024;
   unsigned nint_written_ = 1024;
@@ -205,6 +210,13 @@ class CovModel {
   uint32_t export_mask_ = 0;
   unsigned export_period_ = 0;
   bool solver_busy_ = false;
+
+  struct Solve {
+    int slot = 0;
+    unsigned generation = 0;
+    bool requested = false;
+  };
+  std::optional<Solve> solve_;   // latest solved close whose commit is not yet decided
 
   std::array<int, kCovChannels> shadow_table_;
   std::array<int, kCovChannels> active_table_;

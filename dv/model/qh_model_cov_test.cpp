@@ -53,6 +53,7 @@ struct Bench {
   std::vector<std::array<int, kCovSlots>> mapping;        // per boundary
   std::vector<Fate> fates;
   std::vector<Close> closes;
+  bool commit_solves = false;   // each solve requests its commit before the next boundary
 
   explicit Bench(uint64_t seed) : random(seed) {}
 
@@ -75,10 +76,13 @@ struct Bench {
     mapping.push_back(channels);
     fates.push_back(fate);
     model.end_spectrum(fate);
+    int solved = -1;
     while (!model.closes().empty()) {
       closes.push_back(model.closes().front());
+      if (closes.back().outcome == Outcome::solved) solved = closes.back().slot;
       model.closes().pop_front();
     }
+    if (commit_solves && solved >= 0) model.request_commit(solved);
   }
 
   // the window's sum by definition: every captured spectrum of the window in which the slot was mapped
@@ -200,6 +204,7 @@ void test_alternate_overruns() {
 void test_remap_and_policies() {
   std::printf("remap, unmapped slots, clip limit and stale limit\n");
   Bench bench(21);
+  bench.commit_solves = true;
   bench.model.write_nint(1024);
   bench.model.write_stale_limit(3);
   bench.model.write_clip_limit(0xffff);
@@ -247,6 +252,72 @@ void test_remap_and_policies() {
   CHECK(clip.model.counters().clipped == 3, "clipped outcomes %llu", (unsigned long long)clip.model.counters().clipped);
   CHECK(clip.model.counters().stale_events == 1, "stale events %llu",
         (unsigned long long)clip.model.counters().stale_events);
+}
+
+// slot 0 alone, every window of one snapshot kind, the count checked after each close
+void test_failure_count() {
+  std::printf("failure count, commits and stale events\n");
+  CovModel model;
+  model.write_nint(1024);
+  model.write_clip_limit(0);
+  model.write_stale_limit(3);
+  model.write_enable(true);
+  model.write_shadow(5, 0);
+  model.commit_shadow();
+  Snapshot quiet{}, clipped{};
+  clipped[3].re = 127;
+  auto run = [&model](unsigned spectra, const Snapshot& x) {
+    for (unsigned n = 0; n < spectra; ++n) {
+      model.boundary();
+      model.snapshot(0, x);
+      model.end_spectrum(Fate::captured);
+    }
+  };
+  auto expect = [&model](const char* step, unsigned failures, uint64_t stale, uint64_t applied,
+                         uint64_t discarded) {
+    const Counters& counters = model.counters();
+    CHECK(model.failure_count(0) == failures && counters.stale_events == stale &&
+              counters.commits_applied == applied && counters.commits_discarded == discarded,
+          "%s: failures %u, stale %llu, applied %llu, discarded %llu", step, model.failure_count(0),
+          (unsigned long long)counters.stale_events, (unsigned long long)counters.commits_applied,
+          (unsigned long long)counters.commits_discarded);
+  };
+
+  // a close is carried out when the spectrum after its hand-over ends
+  run(2048, clipped);
+  run(1, quiet);
+  expect("two clipped windows", 2, 0, 0, 0);
+  run(1024, quiet);
+  expect("solved window", 2, 0, 0, 0);
+  CHECK(model.counters().solved == 1, "solved %llu", (unsigned long long)model.counters().solved);
+
+  model.set_solver_busy(true);
+  run(1024, quiet);
+  expect("overrun during the solve", 3, 1, 0, 0);
+
+  // the move makes window 5 short, and the commit requested after its close is discarded
+  model.write_shadow(5, -1);
+  CHECK(model.write_shadow(6, 0), "move rejected");
+  model.commit_shadow();
+  run(1, quiet);
+  expect("remap", 0, 1, 0, 0);
+  run(1023, quiet);
+  expect("short window", 1, 1, 0, 0);
+  model.request_commit(0);
+  run(1, quiet);
+  expect("discarded commit", 1, 1, 0, 1);
+
+  model.set_solver_busy(false);
+  run(1023, quiet);
+  expect("second solved window", 1, 1, 0, 1);
+  model.request_commit(0);
+  run(1, quiet);
+  expect("applied commit", 0, 1, 1, 1);
+
+  // one more stale event at the limit of 15, then the count stays there
+  model.write_stale_limit(15);
+  run(17 * 1024, clipped);
+  expect("seventeen clipped windows", 15, 2, 1, 1);
 }
 
 void test_restart() {
@@ -364,6 +435,7 @@ int main(int argc, char** argv) {
   test_lost_marks(Fate::overrun);
   test_alternate_overruns();
   test_remap_and_policies();
+  test_failure_count();
   test_restart();
   if (argc == 3) test_against_numpy(argv[1], argv[2]);
   std::printf(failures ? "qh_model_cov_test: FAIL (%d)\n" : "qh_model_cov_test: PASS\n", failures);
