@@ -198,14 +198,12 @@ Weaknesses
        from each process, so the merged hit counts of the points reached
        before the fork are counted twice. Whether a point is hit is not
        affected.
-   * - Stale revert and commit at one boundary
-     - The meeting is reachable from the ports, because every boundary
-       counts as a spectrum of the schedule, aborted ones included, and the
-       input can stop between boundaries. ``solver_stale_revert_commit``
-       reaches it at the top level with the revert pending from an overrun
-       close before the projector requests the commit. The weight store unit
-       testbench drives the revert in the cycle of the commit request. Both
-       see the outcome that the interface document gives. The other order,
-       a commit requested first and a failing close of the same slot carried
-       out after it but before the boundary, is not reached by a top-level
-       test.
+   * - Order of commit request and close in ``solver_commit_then_stale``
+     - The test lets the hand-over sos through a fixed 1,200 cycles after the
+       SOLVE_DONE interrupt. With the present design the commit request then
+       comes about 450 cycles after the hand-over and about 770 cycles before
+       the STALE interrupt of the overrun close, as logged by the test under
+       ``make top-tests``. A change in the cycle count of the projector or of
+       the ACM pass can move the request out of that window. The test then
+       fails and reports that the order was not reached, and the delay must
+       be measured again.

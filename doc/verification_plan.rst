@@ -508,6 +508,12 @@ not with its own data.
    * - solver_stale_revert_commit
      - slot 0 with the stimulus and solver settings of solver_stale_revert and stale limit 1. The first window is cut as there. The second is cut after channel 0 in every spectrum but its first and its last, so its close is handed over about 6,100 cycles after the first one and finds the solver still busy, and that overrun reaches the stale limit. The input then stops after the next spectrum until the first solve has finished and projected bank 1 reads back within one step of the exact projection, so the stale revert and the commit are decided at the same boundary. Before that boundary the overrun outcome, ``FAIL_COUNT`` 1, ``STALE_SLOTS`` bit 0, ``SOLVER_BUSY`` and no applied commit must show. After it ``ACTIVE_BANK`` must be 1 with ``USE_PROJECTED`` clear, with ``FAIL_COUNT`` 0, one commit applied and none discarded, the STALE interrupt and the outcome counters as modelled, and every spectrum of the channel must be bit-exact on the quiescent set. The run takes about 110,000 cycles. The weight store unit testbench drives the same meeting with the revert in the cycle of the commit request (Weight store unit document, section Verification)
      - short
+   * - solver_fail_count_discard
+     - slot 0 on channel 40 with clip limit 0 and stale limit 3. Its first two windows hold clipped snapshots, its third carries the stimulus of solver_rank_threshold and is solved, and its fourth closes during that solve as an overrun, which reaches the limit because a solved close leaves the count. The slot is then moved to channel 41 at the boundary after the fifth window's first spectrum, that window closes short, and the input stops until the projector has written the shift word of bank 1, so that the next boundary discards the commit. The input also stops after every close and after the move, and each time ``FAIL_COUNT`` (1, 2, 2, 3, 0, 1 and 1 after the discard), ``STALE_SLOTS``, the STALE interrupt and the outcome, ACM overrun, stale and commit counters must equal the model's. ``SOLVER_BUSY`` must stay high up to the discard, and the channel must stay on its quiescent set. Spectra are whole at the first and the last of every window, at the period edges of the solved window and from the discard on, and the others are cut after channel 0. The run takes about 125,000 cycles
+     - short
+   * - solver_commit_then_stale
+     - the other order of solver_stale_revert_commit, with the commit requested before the failing close. Slot 31 on channel 40 takes the stimulus and solver settings of solver_stale_revert_commit in its first window (spectra 992 to 2015), and stale limit 1. Its second window is cut after channel 0 in every spectrum but its first and its last, and slots 0 to 30 are mapped to channels 128 to 158 for that last spectrum alone, so the pass that carries slot 31's close handles 31 snapshots before it. The input stops after that spectrum, and the hand-over sos is let through 1,200 cycles after the SOLVE_DONE interrupt. Reads of the shift word of bank 1 place the commit request about 450 cycles after the hand-over and about 770 cycles before the STALE interrupt of the overrun close, and the test fails unless the request falls between the two. The next sos is held until that interrupt. Before that boundary the overrun outcome, ``FAIL_COUNT`` 1, ``STALE_SLOTS`` bit 31, ``SOLVER_BUSY`` and no applied commit must show. After it ``ACTIVE_BANK`` must be 1 with ``USE_PROJECTED`` clear, with ``FAIL_COUNT`` 0, one commit applied and none discarded, the STALE interrupt and the counters as modelled, bank 1 within one step of the exact projection, and every spectrum of the channel bit-exact on the quiescent set. The run takes about 115,000 cycles
+     - short
    * - solver_remap_warm_start
      - slots 0 and 1 with the stimulus of solver_rank_threshold under a tolerance of 2^-6 and a limit of 30 iterations, on channels never loaded. Both first solves start from the basis vectors and must take the same number of iterations, and slot 1's second solve, from its warm start, must take fewer. Slot 0 is moved to another channel with the same stimulus in its second window, which is short, and its next solve must take exactly as many iterations as its first, because the remap cleared its warm start. Rank against the rule, records exact, outcome counters as modelled. The spectra are whole at every period edge, from the first close to 20 spectra after the remap and from slot 0's third close on, and the others are cut after channel 0, about 350,000 cycles against 3.2 million. Each solve takes as many iterations as with whole windows, and the test reaches the same checks and cover points
      - short

@@ -306,6 +306,33 @@ void program_solver(Harness& h, const RankCase& setting) {
   h.axil.write(QH_SOLVER_ALPHA, setting.alpha);
 }
 
+uint32_t bank_shift_address(unsigned bank, unsigned slot) { return QH_BANK_SHIFT_BASE + 4 * (bank * 32 + slot); }
+
+unsigned status_field(uint32_t word, uint32_t mask, unsigned shift) { return (word & mask) >> shift; }
+
+// FAIL_COUNT of the slot, STALE_SLOTS, the STALE interrupt and the counters against the covariance model,
+// which must have taken every close the design has carried out. Only this slot may go stale, and STALE
+// must be the only enabled interrupt.
+uint32_t check_failures(CovBench& bench, unsigned slot, const std::string& step) {
+  Harness& h = bench.h;
+  const uint32_t status = h.axil.read(QH_SLOT_STATUS(slot));
+  const unsigned failures = status_field(status, QH_SLOT_STATUS_FAIL_COUNT_MASK, QH_SLOT_STATUS_FAIL_COUNT_SHIFT);
+  const unsigned modelled = bench.model.failure_count(int(slot));
+  const qh_model::Counters& model = bench.model.counters();
+  h.log(step + ": SLOT_STATUS " + hex(status) + ", model FAIL_COUNT " + num(modelled) + ", stale events " +
+        num(model.stale_events));
+  if (failures != modelled) fail(step + ": FAIL_COUNT " + num(failures) + ", model " + num(modelled));
+  const bool stale = model.stale_events != 0;
+  expect_register(h, QH_STALE_SLOTS, stale ? 1u << slot : 0u, step + ": STALE_SLOTS");
+  const bool flagged = h.axil.read(QH_IRQ_STATUS) & QH_IRQ_STALE_MASK;
+  if (flagged != stale || h.irq.level() != stale)
+    fail(step + ": IRQ_STATUS.STALE " + num(flagged) + " and irq " + num(h.irq.level()) + ", model " + num(stale));
+  bench.check_outcome_counters();
+  expect_register(h, QH_CNT_COMMITS_APPLIED, model.commits_applied, step + ": CNT_COMMITS_APPLIED");
+  expect_register(h, QH_CNT_COMMITS_DISCARDED, model.commits_discarded, step + ": CNT_COMMITS_DISCARDED");
+  return status;
+}
+
 }  // namespace
 
 // Five slots, 64 spectra apart, each solved under its own columns, iteration limit, tolerance and
@@ -832,6 +859,255 @@ QH_TEST(solver_stale_revert_commit, 400000) {
 
   bench.finish();
   bench.check_outcome_counters();
+  h.checker.check_pending(h);
+  if (!h.drain(400000)) fail("output did not drain");
+  for (const auto& [key, spectra] : h.checker.version_use)
+    if (key.first == channel && key.second != quiescent_version)
+      fail("channel ran " + num(spectra) + " spectra on version " + num(key.second));
+  if (h.checker_version(channel) != quiescent_version) fail("channel did not stay on its quiescent weights");
+}
+
+// Slot 0 fails twice on clipping under a stale limit of 3 and is then solved, which leaves the count at 2.
+// The next window is cut down to its first and last spectra, so its close comes during the solve and is an
+// overrun that reaches the limit. The slot is then moved to another channel, which clears the count, the
+// moved window closes short, and the commit of the solve is discarded, which must leave that count at 1.
+// The input is stopped after each step and the slot status, the stale flags and the counters are compared
+// with the model.
+QH_TEST(solver_fail_count_discard, 400000) {
+  constexpr unsigned kSlot = 0;
+  const RankCase setting{kSlot, 4, 8, 0, 896};
+  const unsigned channel = rank_channel(kSlot), moved = channel + 1;
+  constexpr uint64_t kSolvedStart = 2 * kWalshNint, kSolvedHandover = 3 * kWalshNint;
+  constexpr uint64_t kShortHandover = 5 * kWalshNint, kDiscard = kShortHandover + 1;
+  CovBench bench(h);
+  const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
+  h.ring.setup(kRingBase, 16, kWeightBase);
+  h.ring.enable(true);
+  const unsigned quiescent_version = h.ring.load(channel, quiescent);
+  require(h.ring.wait_drained(40000), "weight ring did not drain");
+  const uint32_t old_shift = h.axil.read(bank_shift_address(1, kSlot));
+
+  bench.sample = [channel, moved](uint64_t spectrum, unsigned at) {
+    if (at != channel && at != moved) return Vector{};
+    if (spectrum >= kSolvedStart && spectrum < kSolvedHandover) return walsh_vector(spectrum);
+    Vector x = walsh_held(spectrum);
+    if (spectrum < kSolvedStart) x[7].im = -128;
+    return x;
+  };
+  // whole spectra at the start and the end of every window, at the period edges of the solved one and
+  // from the discard on
+  for (uint64_t s = 0; s < kDiscard; ++s) {
+    const bool edge = s % kWalshNint == 0 || s % kWalshNint == kWalshNint - 1;
+    const bool solved = s >= kSolvedStart && s < kSolvedHandover && period_edge(s);
+    if (!edge && !solved) bench.aborts[s] = {Abort::early_sos, 1};
+  }
+  bench.on_model_boundary = [&bench](uint64_t boundary) {
+    bench.model.set_solver_busy(boundary > kSolvedHandover && boundary < kDiscard);
+  };
+  program_solver(h, setting);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  bench.clip_limit(0);
+  bench.stale_limit(3);
+  bench.map(channel, kSlot);
+  bench.commit_table();
+  bench.enable(true);
+
+  // every stop follows a whole spectrum, so the model can end it
+  auto stop_after = [&bench](uint64_t spectrum) {
+    bench.start(SourceRate::full, spectrum + 1 - bench.pushed());
+    bench.finish(2000);
+  };
+  auto solver_busy = [&h] { return bool(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK); };
+
+  // two clipped windows
+  stop_after(kWalshNint);
+  check_failures(bench, kSlot, "first clipped close");
+  stop_after(2 * kWalshNint);
+  check_failures(bench, kSlot, "second clipped close");
+
+  // the solved close leaves the count
+  stop_after(kSolvedHandover);
+  uint32_t status = check_failures(bench, kSlot, "solved close");
+  if (!(status & QH_SLOT_STATUS_SOLVING_MASK) || !solver_busy())
+    fail("SOLVING or SOLVER_BUSY low after the solved close");
+
+  // an overrun during the solve reaches the limit
+  stop_after(4 * kWalshNint);
+  status = check_failures(bench, kSlot, "overrun close");
+  if (status_field(status, QH_SLOT_STATUS_LAST_OUTCOME_MASK, QH_SLOT_STATUS_LAST_OUTCOME_SHIFT) != QH_OUTCOME_OVERRUN)
+    fail("LAST_OUTCOME is not overrun");
+  if (bench.model.failure_count(kSlot) != 3 || bench.model.counters().stale_events != 1)
+    fail("model: the overrun did not reach the stale limit");
+  if (!solver_busy()) fail("SOLVER_BUSY low after the overrun, the solve ended too early");
+
+  // the move takes effect at the boundary after the window's first spectrum
+  const unsigned generation = status_field(status, QH_SLOT_STATUS_GEN_MASK, QH_SLOT_STATUS_GEN_SHIFT);
+  bench.unmap(channel);
+  bench.map(moved, kSlot);
+  bench.commit_table();
+  bench.start(SourceRate::full, 1);
+  if (!bench.wait_boundaries(4 * kWalshNint + 2, 20000)) fail("stream stalled at the move");
+  h.step(16);
+  status = check_failures(bench, kSlot, "move");
+  if (status_field(status, QH_SLOT_STATUS_GEN_MASK, QH_SLOT_STATUS_GEN_SHIFT) != ((generation + 1) & 0xff) ||
+      status_field(status, QH_SLOT_STATUS_CHANNEL_MASK, QH_SLOT_STATUS_CHANNEL_SHIFT) != moved)
+    fail("slot not moved to channel " + num(moved) + " with a new generation");
+
+  // the moved window closes short
+  stop_after(kShortHandover);
+  status = check_failures(bench, kSlot, "short close");
+  if (status_field(status, QH_SLOT_STATUS_LAST_OUTCOME_MASK, QH_SLOT_STATUS_LAST_OUTCOME_SHIFT) != QH_OUTCOME_SHORT)
+    fail("LAST_OUTCOME is not short");
+  if (!solver_busy()) fail("SOLVER_BUSY low after the short close, the solve ended too early");
+
+  // the projector writes the idle bank's shift word just before its commit request
+  if (!poll(h, QH_CNT_SOLVES_DONE, [](uint32_t value) { return value >= 1; }, 120000))
+    fail("solve not finished within 120,000 cycles of the short close");
+  if (!poll(h, bank_shift_address(1, kSlot), [old_shift](uint32_t value) { return value != old_shift; }, 8000))
+    fail("bank 1 shift word of slot 0 not written within 8,000 cycles of the solve");
+  h.step(8);
+  if (!solver_busy()) fail("SOLVER_BUSY low before the boundary after the commit request");
+  if (bench.boundaries() != kDiscard) fail("a boundary came while the input was stopped");
+
+  // the boundary discards the commit, and the count of the short close stays
+  bench.host_event([](qh_model::CovModel& m) { m.request_commit(kSlot); });
+  bench.start(SourceRate::full, 4);
+  if (!bench.wait_boundaries(kDiscard + 1, 20000)) fail("stream did not resume");
+  h.step(16);
+  status = check_failures(bench, kSlot, "discarded commit");
+  if (bench.model.counters().commits_discarded != 1) fail("model: the commit was not discarded");
+  if (status & (QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK))
+    fail("USE_PROJECTED or ACTIVE_BANK changed by the discarded commit");
+  if (solver_busy()) fail("SOLVER_BUSY high after the discard");
+
+  bench.finish();
+  bench.check_outcome_counters();
+  h.checker.check_pending(h);
+  if (!h.drain(400000)) fail("output did not drain");
+  for (const auto& [key, spectra] : h.checker.version_use)
+    if (key.first == channel && key.second != quiescent_version)
+      fail("channel ran " + num(spectra) + " spectra on version " + num(key.second));
+}
+
+// Slot 31's first window is solved, and its second is cut down to its first and last spectra, so that its
+// close comes during the solve. Slots 0 to 30 are mapped for that last spectrum alone, and the pass that
+// carries the close spends about 1,200 cycles on their snapshots before it reaches slot 31. The input stops
+// after the last spectrum, and its hand-over sos is let through 1,200 cycles after SOLVE_DONE, about 450
+// cycles before the projector requests the commit. The close is then an overrun after the request and
+// reaches a stale limit of 1. The next sos is held until the stale interrupt has been seen, so the commit,
+// requested first, and the revert are decided at one boundary.
+QH_TEST(solver_commit_then_stale, 400000) {
+  constexpr unsigned kSlot = 31, kFillerChannel = 128;
+  const RankCase setting{kSlot, 4, 8, 0, 896};
+  const unsigned channel = rank_channel(0);
+  constexpr uint64_t kStart = kSlot * kWalshPeriod, kFirstHandover = kStart + kWalshNint;
+  constexpr uint64_t kClosing = kFirstHandover + kWalshNint - 1, kHandover = kClosing + 1, kMeeting = kHandover + 1;
+  constexpr uint64_t kRelease = 1200;
+  // the stale pulse reaches irq through the status register, a few cycles after the close
+  constexpr uint64_t kIrqMargin = 16;
+  CovBench bench(h);
+  const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
+  h.ring.setup(kRingBase, 16, kWeightBase);
+  h.ring.enable(true);
+  const unsigned quiescent_version = h.ring.load(channel, quiescent);
+  require(h.ring.wait_drained(40000), "weight ring did not drain");
+  const uint32_t old_shift = h.axil.read(bank_shift_address(1, kSlot));
+
+  bench.sample = [channel](uint64_t spectrum, unsigned at) {
+    if (at != channel || spectrum < kStart) return Vector{};
+    return spectrum < kFirstHandover ? walsh_vector(spectrum - kStart) : walsh_held(spectrum - kStart);
+  };
+  for (uint64_t s = 0; s <= kHandover; ++s) {
+    const bool solved = s >= kStart && s < kFirstHandover && period_edge(s);
+    if (!solved && s != kFirstHandover && s != kClosing) bench.aborts[s] = {Abort::early_sos, 1};
+  }
+  bench.on_model_boundary = [&bench](uint64_t boundary) {
+    bench.model.set_solver_busy(boundary > kFirstHandover && boundary < kMeeting);
+  };
+  program_solver(h, setting);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_SOLVE_DONE_MASK);
+  bench.stale_limit(1);
+  bench.map(channel, kSlot);
+  bench.commit_table();
+  bench.enable(true);
+
+  // first window solved, second window up to its last spectrum
+  bench.start(SourceRate::full, kClosing);
+  if (!bench.wait_boundaries(kClosing, 1500000) || !h.wait([&] { return h.source.idle(); }, 20000))
+    fail("stream stalled before the last spectrum of the second window");
+  expect_register(h, QH_CNT_OUTCOME_SOLVED, 1, "CNT_OUTCOME_SOLVED");
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK)) fail("SOLVER_BUSY low before the last spectrum");
+
+  for (unsigned k = 0; k < kSlot; ++k) bench.map(kFillerChannel + k, k);
+  bench.commit_table();
+  bench.start(SourceRate::full, 1);
+  if (!bench.wait_boundaries(kHandover, 20000) || !h.wait([&] { return h.source.idle(); }, 4000))
+    fail("last spectrum of the second window not sent");
+  for (unsigned k = 0; k < kSlot; ++k) bench.unmap(kFillerChannel + k);
+  bench.commit_table();
+
+  // SOLVE_DONE comes at the end of the subspace solve, ahead of the projector
+  if (!h.wait([&] { return h.irq.level(); }, 60000)) fail("no SOLVE_DONE within 60,000 cycles of the last spectrum");
+  const uint64_t solve_done = h.irq.last_rise_cycle();
+  h.axil.write(QH_IRQ_STATUS, QH_IRQ_SOLVE_DONE_MASK);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  h.step(4);
+  if (h.irq.level()) fail("irq still high with SOLVE_DONE cleared");
+  if (h.axil.read(bank_shift_address(1, kSlot)) != old_shift) fail("bank 1 shift word written before the hand-over");
+  if (h.cycle() >= solve_done + kRelease) fail("hand-over sos not released in time");
+  h.step(solve_done + kRelease - h.cycle());
+
+  // hand-over, then reads of the shift word place the commit request
+  bench.start(SourceRate::full, 1);
+  uint64_t last_old = 0, first_new = kNever;
+  while (first_new == kNever && h.cycle() < solve_done + 20000) {
+    const uint64_t issued = h.cycle();
+    if (h.axil.read(bank_shift_address(1, kSlot)) != old_shift)
+      first_new = h.cycle();
+    else
+      last_old = issued;
+  }
+  if (first_new == kNever) fail("bank 1 shift word not written within 20,000 cycles of SOLVE_DONE");
+  if (!h.wait([&] { return h.irq.level(); }, 4000))
+    fail("no STALE interrupt within 4,000 cycles of the commit request");
+  const uint64_t handover = bench.boundary_cycle(kHandover), stale = h.irq.last_rise_cycle();
+  h.log("SOLVE_DONE irq at cycle " + num(solve_done) + ", hand-over sos at " + num(handover) +
+        ", commit request after " + num(last_old) + " and by " + num(first_new) + ", STALE irq at " + num(stale));
+  if (last_old < handover) fail("commit requested before the hand-over sos, the order was not reached");
+  if (first_new + kIrqMargin >= stale) fail("commit request not seen before the close, the order was not reached");
+  if (bench.boundaries() != kMeeting) fail("a boundary came while the input was stopped");
+
+  // before the meeting: overrun, FAIL_COUNT 1, stale slot 31, commit pending
+  expect_register(h, QH_CNT_OUTCOME_OVERRUN, 1, "CNT_OUTCOME_OVERRUN");
+  expect_register(h, QH_CNT_STALE_EVENTS, 1, "CNT_STALE_EVENTS");
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 0, "CNT_COMMITS_APPLIED");
+  expect_register(h, QH_STALE_SLOTS, 1u << kSlot, "STALE_SLOTS");
+  uint32_t status = h.axil.read(QH_SLOT_STATUS(kSlot));
+  h.log("SLOT_STATUS before the meeting " + hex(status));
+  if (status & (QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK))
+    fail("slot went projected or left bank 0 before the meeting");
+  if (status_field(status, QH_SLOT_STATUS_FAIL_COUNT_MASK, QH_SLOT_STATUS_FAIL_COUNT_SHIFT) != 1)
+    fail("FAIL_COUNT is not 1 after the overrun");
+  if (status_field(status, QH_SLOT_STATUS_LAST_OUTCOME_MASK, QH_SLOT_STATUS_LAST_OUTCOME_SHIFT) != QH_OUTCOME_OVERRUN)
+    fail("LAST_OUTCOME is not overrun");
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK)) fail("SOLVER_BUSY low before the meeting");
+
+  // the meeting: commit applied, then the revert
+  bench.host_event([](qh_model::CovModel& m) { m.request_commit(kSlot); });
+  bench.start(SourceRate::full, 4);
+  if (!bench.wait_boundaries(kMeeting + 1, 20000)) fail("stream did not resume");
+  h.step(16);
+  status = check_failures(bench, kSlot, "meeting");
+  if (status & QH_SLOT_STATUS_USE_PROJECTED_MASK) fail("USE_PROJECTED set after the meeting");
+  if (!(status & QH_SLOT_STATUS_ACTIVE_BANK_MASK)) fail("ACTIVE_BANK did not toggle at the meeting");
+  if (status & QH_SLOT_STATUS_FAIL_COUNT_MASK) fail("FAIL_COUNT not cleared by the applied commit");
+  expect_register(h, QH_CNT_COMMITS_APPLIED, 1, "CNT_COMMITS_APPLIED");
+  if (h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK) fail("SOLVER_BUSY high after the meeting");
+
+  bench.finish();
+  bench.check_outcome_counters();
+  const WeightSet bank = read_bank(h, 1, kSlot);
+  check_projection(h, bank, quiescent, expected_rank(setting), "first solve");
   h.checker.check_pending(h);
   if (!h.drain(400000)) fail("output did not drain");
   for (const auto& [key, spectra] : h.checker.version_use)
