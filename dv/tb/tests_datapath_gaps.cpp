@@ -1005,6 +1005,7 @@ QH_TEST(solver_commit_then_stale, 400000) {
   constexpr uint64_t kRelease = 1200;
   // the stale pulse reaches irq through the status register, a few cycles after the close
   constexpr uint64_t kIrqMargin = 16;
+  constexpr uint64_t kReadMargin = 32;
   CovBench bench(h);
   const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
   h.ring.setup(kRingBase, 16, kWeightBase);
@@ -1053,7 +1054,12 @@ QH_TEST(solver_commit_then_stale, 400000) {
   h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
   h.step(4);
   if (h.irq.level()) fail("irq still high with SOLVE_DONE cleared");
-  if (h.axil.read(bank_shift_address(1, kSlot)) != old_shift) fail("bank 1 shift word written before the hand-over");
+
+  // a request before the hand-over would commit there and leave the close solved
+  if (h.cycle() + kReadMargin >= solve_done + kRelease) fail("hand-over sos not released in time");
+  h.step(solve_done + kRelease - kReadMargin - h.cycle());
+  if (h.axil.read(bank_shift_address(1, kSlot)) != old_shift)
+    fail("bank 1 shift word written before the hand-over sos, the order was not reached");
   if (h.cycle() >= solve_done + kRelease) fail("hand-over sos not released in time");
   h.step(solve_done + kRelease - h.cycle());
 
