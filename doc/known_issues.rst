@@ -186,13 +186,15 @@ Weaknesses
        length (spectrum 909) was chosen so that seed 1 still reaches it. A
        change of that test's stimulus can lose the point, which
        ``make coverage`` then reports.
-   * - Output check after a run of drops
-     - After dropped spectra, the testbench's output check takes the first
-       expected spectrum that matches the delivered one. Where several
-       expected spectra are identical, it can pair the delivered spectrum with
-       the wrong one and report a missing drop flag. ``stress_remap_during_solve``
-       keeps an interferer on channel 30 of its cut spectra to keep them
-       distinct.
+   * - Copies of one spectrum after a drop
+     - When several identical expected spectra match a flagged spectrum, the
+       output check waits for later deliveries to tell them apart. If the
+       flagged copy is the last spectrum delivered, nothing settles it before
+       a reset, and a drain times out with its spectra outstanding. If a later
+       drop flag settles it, the earliest copy is taken, so the indices of the
+       dropped spectra can name a different copy than the one dropped. The
+       drop count is not affected. Both cases were found by reasoning and
+       reproduced by probe tests that are not in the test list.
    * - Hit counts of forked runs
      - The solver tests that fork their first run write one coverage file
        from each process, so the merged hit counts of the points reached

@@ -74,6 +74,11 @@ Every delivered spectrum is matched against the next spectrum ingest accepted.
 
 * A spectrum without the drop flag must be the next one. A spectrum with the flag
   must be a later one, and every spectrum passed over is counted as dropped.
+* Copies of one spectrum can give a flagged spectrum several matches. A match is
+  kept while the spectra delivered after the flagged one follow it in order, and
+  the flagged spectrum is settled when one match is left. At the next drop flag
+  or a reset the earliest match left is taken. If a delivery fits none of them,
+  the earliest is taken and that delivery fails.
 * A whole spectrum has 1024 beats, TLAST on the last and no error flag. An aborted
   spectrum has four beats for each channel it completed, and TLAST and the error
   flag on its last beat. An aborted spectrum that completed no channel leaves
@@ -132,6 +137,9 @@ Tests
    * - drop_fill_gap
      - the same with k = 510 back to back, which drops, and with a 32-cycle gap between the spectra so that the hold is empty at the second's first beat: k = 513 and 512 admit, k = 511 drops
      - drops as given by the admission rule
+   * - drop_identical_spectra
+     - copies of one spectrum dropped while ready is held low with an earlier spectrum in the FIFO, and more copies delivered once it has left, each run ended by a new spectrum: two dropped and one delivered, one and two, three and three. The spectra passed over by the drop flags must be exactly the dropped copies, with the drop counter read after each run. A check that takes the first matching copy fails the first run with a missing drop flag
+     - dropped copies, 6
    * - weight_load_traffic
      - loads of random channels, half on four hot channels, under traffic at 2/3 random duty with 90% ready and 30% stalls on every AXI4 channel, ring and weight sets above 4 GB, per channel atomic weights and shift, each channel ending on its newest set, weight groups counted
      - loads landing under traffic, 100
@@ -1027,7 +1035,8 @@ The tests of ``dv/tb/tests_host_gaps.cpp`` came later still. Of them,
 export_period_two, stale_revert_projected, solver_params_sampled,
 schedule_stop_restart and counter_collision_closes have been run alone on the
 coverage build with seed 1, before and after most of their spectra were cut,
-and the others have not been run on it.
+and the others have not been run on it. Nor has drop_identical_spectra, which
+came after them.
 
 .. list-table::
    :header-rows: 1

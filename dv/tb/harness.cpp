@@ -593,18 +593,42 @@ bool BeamChecker::matches(Harness& harness, const ExpectedSpectrum& expected, co
   return true;
 }
 
-void BeamChecker::check_pending(Harness& harness) {
+// copies of one spectrum can each match a flagged delivery, and each match is followed through the deliveries after it
+std::optional<size_t> BeamChecker::choose(Harness& harness, const std::vector<size_t>& places, bool final) {
+  const std::deque<OutSpectrum>& delivered = harness.sink.delivered;
+  std::vector<std::pair<size_t, size_t>> open;   // {place, expected spectrum of the latest delivery}
+  for (size_t place : places) open.push_back({place, place});
+  std::string ignored;
+  for (size_t d = 1; d < delivered.size() && open.size() > 1; ++d) {
+    // any match can precede a drop flag, and the earliest leaves it the most to pass over
+    if (delivered[d].drop_flag) return open.front().first;
+    std::vector<std::pair<size_t, size_t>> kept;
+    for (auto [place, at] : open) {
+      size_t next = at + 1;
+      while (next < expected_.size() && expected_[next].channels.empty()) ++next;
+      if (next < expected_.size() && matches(harness, expected_[next], delivered[d], &ignored, false))
+        kept.push_back({place, next});
+    }
+    // no place fits, so the earliest is taken and the check of this delivery reports it
+    if (kept.empty()) return open.front().first;
+    open = std::move(kept);
+  }
+  if (open.size() > 1 && !final) return std::nullopt;
+  return open.front().first;
+}
+
+void BeamChecker::check_pending(Harness& harness, bool final) {
   StreamSink& sink = harness.sink;
   if (!sink.check) return;
   while (!sink.delivered.empty()) {
-    OutSpectrum seen = std::move(sink.delivered.front());
-    sink.delivered.pop_front();
+    if (!final && sink.spectra() == undecided_at_) return;
+    const OutSpectrum& seen = sink.delivered.front();
 
     // aborted spectra that wrote nothing leave nothing
     unsigned skipped = 0, skipped_empty = 0;
     size_t k = 0;
     std::string why;
-    bool found = false;
+    std::vector<size_t> found;
     for (; k < expected_.size(); ++k) {
       const ExpectedSpectrum& candidate = expected_[k];
       if (candidate.channels.empty()) {
@@ -613,16 +637,15 @@ void BeamChecker::check_pending(Harness& harness) {
       }
       std::string reason;
       if ((skipped > 0) == seen.drop_flag || (seen.drop_flag && skipped_empty > 0)) {
-        if (matches(harness, candidate, seen, &reason, false)) {
-          found = true;
-          break;
-        }
-        if (why.empty()) why = reason;
+        if (matches(harness, candidate, seen, &reason, false))
+          found.push_back(k);
+        else if (why.empty())
+          why = reason;
       }
       if (!seen.drop_flag) break;
       ++skipped;
     }
-    if (!found && !seen.drop_flag) {
+    if (found.empty() && !seen.drop_flag) {
       std::string ignored;
       for (size_t later = k + 1; later < expected_.size(); ++later)
         if (!expected_[later].channels.empty() && matches(harness, expected_[later], seen, &ignored, false)) {
@@ -631,13 +654,28 @@ void BeamChecker::check_pending(Harness& harness) {
           break;
         }
     }
-    if (!found) {
+    if (found.empty()) {
       if (why.empty())
         why = seen.drop_flag ? "drop flag set but no later spectrum matches"
                              : "no spectrum accepted by ingest is waiting for output";
       fail("output " + std::to_string(matched_ + aborted_) + " at cycle " +
            std::to_string(seen.last_cycle) + ": " + why);
     }
+
+    // several identical candidates wait for the next delivery
+    k = found.front();
+    if (found.size() > 1) {
+      const std::optional<size_t> place = choose(harness, found, final);
+      if (!place) {
+        undecided_at_ = sink.spectra();
+        return;
+      }
+      k = *place;
+    }
+    undecided_at_ = kNever;
+    skipped = skipped_empty = 0;
+    for (size_t n = 0; n < k; ++n) ++(expected_[n].channels.empty() ? skipped_empty : skipped);
+
     matches(harness, expected_[k], seen, &why, true);
     if (expected_[k].aborted) ++aborted_; else ++matched_;
     dropped_ += skipped;
@@ -647,6 +685,7 @@ void BeamChecker::check_pending(Harness& harness) {
     for (size_t n = 0; n < k; ++n) dropped_aborted_ += expected_[n].aborted && !expected_[n].channels.empty();
     empty_aborts_ += skipped_empty;
     expected_.erase(expected_.begin(), expected_.begin() + k + 1);
+    sink.delivered.pop_front();
   }
 }
 
@@ -846,7 +885,7 @@ void Harness::step(uint64_t cycles) {
 
 void Harness::reset_asserted(bool low) {
   if (low && !in_reset_) {
-    checker.check_pending(*this);
+    checker.check_pending(*this, true);
     in_reset_ = true;
     reset_cycles_ = 0;
     source.clear();

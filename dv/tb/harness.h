@@ -286,7 +286,8 @@ class IrqMonitor {
 // drops counted and flagged, per channel one weight version per spectrum
 class BeamChecker {
  public:
-  void check_pending(Harness& harness);
+  // final: no later delivery will come, and the earliest of several identical matches is taken
+  void check_pending(Harness& harness, bool final = false);
   uint64_t matched() const { return matched_; }
   uint64_t dropped() const { return dropped_; }
   uint64_t aborted() const { return aborted_; }
@@ -327,10 +328,12 @@ class BeamChecker {
     dropped_spectra.clear();
     switch_log.clear();
     last_seen_.fill(kNever);
+    undecided_at_ = kNever;
     matched_ = dropped_ = aborted_ = empty_aborts_ = dropped_aborted_ = flagged_after_empty_ = switches = kept_old = 0;
   }
   bool matches(Harness& harness, const ExpectedSpectrum& expected, const OutSpectrum& seen,
                std::string* why, bool commit);
+  std::optional<size_t> choose(Harness& harness, const std::vector<size_t>& places, bool final);
 
   std::deque<ExpectedSpectrum> expected_;
   std::array<unsigned, kChannels> current_{};
@@ -342,6 +345,8 @@ class BeamChecker {
   }
   uint64_t matched_ = 0, dropped_ = 0, aborted_ = 0, empty_aborts_ = 0, dropped_aborted_ = 0,
            flagged_after_empty_ = 0;
+  // sink.spectra() when the front delivery was left undecided
+  uint64_t undecided_at_ = kNever;
 };
 
 // weight-load descriptor ring on host memory

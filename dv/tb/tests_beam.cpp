@@ -522,6 +522,46 @@ QH_TEST(drop_fill_gap, 2000000) {
   check_output_counters(h);
 }
 
+// copies of one spectrum on both sides of a run of drops, where only the spectra delivered after the
+// flagged copy tell which copy it is
+QH_TEST(drop_identical_spectra, 1000000) {
+  start_ring(h);
+  load_channels(h, {0, 5, 100, 255});
+  h.source.set_rate(SourceRate::full);
+  h.sink.set_always_ready();
+  std::vector<uint64_t> planned;
+
+  // one spectrum held in the FIFO while the first copies arrive, then the other copies and a new spectrum
+  auto run = [&](unsigned dropped, unsigned delivered) {
+    const Spectrum copy = random_spectrum(h.rng());
+    const uint64_t first = h.model.spectrum_index();
+    h.sink.stall(true);
+    h.source.push_spectrum(random_spectrum(h.rng()));
+    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
+    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
+    h.step(200);
+    const uint64_t before = h.sink.spectra();
+    h.sink.stall(false);
+    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+    for (unsigned n = 0; n < delivered; ++n) h.source.push_spectrum(copy);
+    h.source.push_spectrum(random_spectrum(h.rng()));
+    drain(h);
+    for (unsigned n = 1; n <= dropped; ++n) planned.push_back(first + n);
+    expect_register(h, QH_CNT_SPECTRA_DROPPED, planned.size(), "CNT_SPECTRA_DROPPED");
+  };
+  run(2, 1);
+  run(1, 2);
+  run(3, 3);
+  h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, " + num(h.checker.dropped()) + " dropped");
+
+  if (h.checker.dropped_spectra != planned) {
+    std::string seen;
+    for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
+    fail("spectra passed over by the drop flags:" + seen);
+  }
+  check_output_counters(h);
+}
+
 // weight loads under traffic: per channel all old or all new weights and shift in a spectrum
 QH_TEST(weight_load_traffic, 6000000) {
   // ring and weight sets above 4 GB, to use all 40 address bits

@@ -1018,9 +1018,7 @@ void remap_during_solve(Harness& h, uint64_t seed) {
     if (boundary + 8 == spectra) h.sink.set_always_ready();
   };
   // Before spectrum 992 only every eighth spectrum is whole. The others are cut after channel 39 and take no
-  // snapshot. Channel 30 keeps its interferer in them, so no two cut spectra give the same output. After a
-  // run of drops the output check takes the first expected spectrum that matches, and identical spectra would
-  // let it pick the wrong one.
+  // snapshot.
   for (uint64_t index = 0; index < 992; ++index)
     if (index % 8 != 7) bench.aborts[index] = {Abort::early_sos, 40};
   bench.start(SourceRate::full, spectra);
