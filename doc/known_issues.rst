@@ -209,3 +209,18 @@ Weaknesses
        a commit requested first and a failing close of the same slot carried
        out after it but before the boundary, is not reached by a top-level
        test.
+   * - Ring settings without a documented outcome
+     - The interface document gives no outcome for a ``RING_TAIL`` of
+       ``RING_SIZE`` or more, a ``RING_SIZE`` of 0 or 1, ``RING_SIZE`` or
+       ``RING_BASE`` rewritten while the ring is enabled, ``RING_TAIL`` moved
+       back over entries not yet read, or an EXOKAY read response, which AXI4
+       gives only to exclusive accesses. No test drives these. A user would
+       expect a tail outside the ring to be refused with SLVERR or to stop the
+       ring with ``RING_STATUS.ERROR``, a ring of fewer than two entries to
+       stay idle, and a rewrite while the ring is enabled to be refused or to
+       wait for the next enable. The document also leaves implicit that the
+       ring holds at most ``RING_SIZE`` - 1 queued entries, that an entry
+       whose set is being read when the ring is disabled is finished, and
+       that an error on the masked burst of a timed-out record is counted.
+       ``ring_descriptor_ignored_bits`` and ``ring_export_errors_apart`` check
+       these three as assumptions, and the design meets them.

@@ -163,6 +163,25 @@ Tests
    * - ring_busy_error
      - a read error in the middle of a weight set: ERROR set, BUSY and STATUS.RING_BUSY low within 4,000 cycles and over 5,000 cycles of polls after, RING_HEAD held past the set before it, which is in the store, and the failed channel on its old set. After a re-enable the stream stops after beat 2 of a channel, its load passes RING_HEAD and an entry whose descriptor read fails is queued behind it: both bits stay high over 4,000 cycles of polls while the group waits, whether or not the ring has stopped yet, and fall once the stream resumes and the ring has stopped, with RING_HEAD on the failed entry and the set in the store
      - ring errors, 2
+   * - ring_error_each_beat
+     - an error response on one beat of a descriptor (either word) or of a weight set (the first beat, a random middle beat and the shift word), each as SLVERR and as DECERR, with a good set of the channel loaded first and a second entry queued behind the failing one: RING_STATUS.ERROR set and BUSY low, RING_HEAD on the failing entry, RING_ERROR set and WRITE_ERROR clear, the interrupt, CNT_RING_ERRORS up by one and CNT_WEIGHT_GROUPS unchanged, the channel on its good set and the channel behind unchanged in the quiescent and shift windows. A clean load lands afterwards, and no write burst appears on ``m_axi``
+     - error cases, 10
+   * - ring_descriptor_ignored_bits
+     - a ring of three entries above 4 GB kept full (two entries queued) through 24 loads, so that head and tail wrap eight times. Every descriptor has random bits in address bits 2:0 and 63:40 and in bits 63:8 of its channel word, the sets lie 8-byte aligned near the top of the 40-bit space, and ``RING_HEAD`` is written while entries are queued, which must answer SLVERR. Every read must fall on a ring entry or a set, ``RING_HEAD`` never passes ``RING_TAIL``, every set reads back and the output is bit-exact. Then the ring is disabled a few cycles after the first read of a set, with one more entry queued: that set lands, ``RING_HEAD`` passes it alone, and the set behind it is never read
+     - loads landed, 24
+   * - ring_export_errors_apart
+     - slots 0 and 1 mapped, slots 0 to 2 exported, stalls on every ``m_axi`` channel. A weight read answered with an error (SLVERR or DECERR by seed) while slot 0's record is on the bus, then four loads while slot 1's record is on the bus with an error on its fourth burst after the header. Each error sets only its own status bit and counter, the ring keeps loading through the write error, and both records are exact. Slot 2's header address is then held past an ``AW_TIMEOUT`` of 64 and its masked burst answered with an error, which must be counted in ``CNT_WRITE_ERRORS`` and raise ``WRITE_ERROR`` while the export is counted as skipped
+     -
+
+The three tests from ring_error_each_beat on are in ``dv/tb/tests_axi_edges.cpp``.
+They assume the following where the interface document gives no outcome.
+
+* The ring holds at most ``RING_SIZE`` - 1 queued entries, because
+  ``RING_HEAD`` equal to ``RING_TAIL`` means an empty ring.
+* An entry whose set is being read when the ring is disabled is finished. Its
+  group is written, ``RING_HEAD`` passes it, and no later entry is read.
+* An error response to the masked burst of a timed-out record is counted and
+  raises ``WRITE_ERROR`` like any other write error.
 
 Assumptions
 -----------

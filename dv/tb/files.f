@@ -22,3 +22,4 @@ dv/tb/tests_datapath_gaps.cpp
 dv/model/qh_model_stats.cpp
 dv/tb/tests_base.cpp
 dv/tb/tests_export_ring.cpp
+dv/tb/tests_axi_edges.cpp

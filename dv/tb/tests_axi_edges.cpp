@@ -1,0 +1,510 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "Vqh_top.h"
+#include "cov_bench.h"
+#include "harness.h"
+#include "qh_regs.h"
+
+using namespace qh;
+
+namespace {
+
+constexpr uint32_t kRingErrorBits = QH_IRQ_RING_ERROR_MASK | QH_IRQ_WRITE_ERROR_MASK;
+
+// a channel's quiescent words and shift word as the memory windows return them
+struct WindowSet {
+  std::array<uint32_t, kBeams * kInputs> words{};
+  uint32_t shift = 0;
+  bool operator==(const WindowSet& other) const { return words == other.words && shift == other.shift; }
+};
+
+WindowSet read_window(Harness& h, unsigned channel) {
+  WindowSet set;
+  for (unsigned n = 0; n < kBeams * kInputs; ++n) set.words[n] = h.axil.read(QH_QUIESCENT_BASE + 4 * (channel * 256 + n));
+  set.shift = h.axil.read(QH_SHIFT_TABLE_BASE + 4 * channel);
+  return set;
+}
+
+WindowSet window_of(const WeightSet& weights) {
+  WindowSet set;
+  for (unsigned b = 0; b < kBeams; ++b)
+    for (unsigned i = 0; i < kInputs; ++i) set.words[b * kInputs + i] = weight_window_word(weights.w[b][i]);
+  set.shift = weights.shift;
+  return set;
+}
+
+std::string window_difference(const WindowSet& seen, const WindowSet& expected) {
+  unsigned wrong = 0;
+  std::string first;
+  for (unsigned n = 0; n < seen.words.size(); ++n)
+    if (seen.words[n] != expected.words[n] && wrong++ == 0)
+      first = ", first beam " + num(n / kInputs) + " input " + num(n % kInputs) + " " + hex(seen.words[n]) +
+              " against " + hex(expected.words[n]);
+  return num(wrong) + " words differ" + first + (seen.shift != expected.shift ? ", shift word differs" : "");
+}
+
+// random spectra behind the stream until stopped
+void feed_random(Harness& h) {
+  h.source.set_feeder([&h](StreamSource& source) {
+    source.push_spectrum(random_spectrum(h.rng(), 100));
+    return true;
+  });
+}
+
+void finish_random(Harness& h) {
+  h.source.set_feeder(nullptr);
+  if (!h.drain(400000)) fail("output did not drain");
+  expect_register(h, QH_CNT_SPECTRA_SENT, h.checker.matched(), "CNT_SPECTRA_SENT");
+}
+
+// register polls until the condition holds; false on time-out
+bool poll_until(Harness& h, const std::function<bool()>& done, uint64_t max_cycles) {
+  const uint64_t end = h.cycle() + max_cycles;
+  while (h.cycle() < end) {
+    if (done()) return true;
+    h.step(8);
+  }
+  return false;
+}
+
+const char* resp_name(AxiResp resp) { return resp == AxiResp::decerr ? "DECERR" : "SLVERR"; }
+
+}  // namespace
+
+// read errors on single beats
+
+// An error response on one beat of a descriptor or of a weight set, the first and last beats
+// included, with SLVERR and with DECERR. Each case loads a good set of the channel first and
+// queues a second entry behind the failing one.
+QH_TEST(ring_error_each_beat, 600000) {
+  Findings findings;
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_RING_ERROR_MASK);
+  h.ring.setup(kRingBase, kRingEntries, kWeightBase);
+  h.source.set_rate(SourceRate::nominal_regular);
+  feed_random(h);
+  h.step(2000);
+
+  struct Case {
+    std::string where;
+    bool descriptor;
+    uint64_t offset;
+  };
+  const uint64_t middle = 8 * (1 + h.rng()() % 127);
+  const std::vector<Case> cases = {{"descriptor word 0", true, 0},
+                                   {"descriptor word 1", true, 8},
+                                   {"weight beat 0", false, 0},
+                                   {"weight middle beat", false, middle},
+                                   {"shift word beat", false, kWeightSetBytes - 8}};
+  const bool decerr_first = h.seed() % 2 == 0;
+  unsigned number = 0;
+  for (const Case& c : cases)
+    for (unsigned pass = 0; pass < 2; ++pass) {
+      const AxiResp resp = (pass == 0) == decerr_first ? AxiResp::decerr : AxiResp::slverr;
+      const std::string name = c.where + (c.descriptor ? "" : " (offset " + num(c.offset) + ")") + " " +
+                               resp_name(resp);
+      const unsigned channel = 20 + 7 * number, behind = channel + 3;
+      ++number;
+
+      // fresh ring, a good set first
+      h.ring.enable(false);
+      h.ring.enable(true);
+      h.axil.write(QH_IRQ_STATUS, kRingErrorBits);
+      const uint32_t errors = h.axil.read(QH_CNT_RING_ERRORS);
+      const WeightSet good = random_weight_set(h.rng());
+      h.ring.load(channel, good);
+      if (!h.ring.wait_drained(40000)) fail(name + ": good load did not drain");
+      const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+      const WindowSet behind_before = read_window(h, behind);
+
+      // the failing entry and one behind it
+      const uint64_t base = c.descriptor ? h.ring.descriptor_address(h.ring.tail()) : h.ring.data_address(h.ring.tail());
+      h.memory.inject_read_error(base + c.offset, 8, resp);
+      const unsigned failed = h.ring.load(channel, random_weight_set(h.rng()));
+      h.model.cancel_version(channel, failed);
+      const unsigned queued = h.ring.load(behind, random_weight_set(h.rng()));
+      h.model.cancel_version(behind, queued);
+      const bool raised = h.wait([&] { return h.irq.level(); }, 20000);
+      findings.check(raised, name + ": no interrupt");
+      h.step(3000);
+
+      // stopped on the failing entry with the channel on its good set
+      const uint32_t status = h.axil.read(QH_RING_STATUS);
+      findings.check(status & QH_RING_STATUS_ERROR_MASK, name + ": RING_STATUS.ERROR clear");
+      findings.check(!(status & QH_RING_STATUS_BUSY_MASK), name + ": RING_STATUS.BUSY set 3,000 cycles after the error");
+      const uint32_t head = h.axil.read(QH_RING_HEAD);
+      findings.check(head == 1, name + ": RING_HEAD " + num(head) + ", expected 1 (the failing entry)");
+      const uint32_t irq_status = h.axil.read(QH_IRQ_STATUS);
+      findings.check((irq_status & kRingErrorBits) == QH_IRQ_RING_ERROR_MASK,
+                     name + ": IRQ_STATUS " + hex(irq_status) + ", expected RING_ERROR alone of the two error bits");
+      const uint32_t errors_after = h.axil.read(QH_CNT_RING_ERRORS);
+      findings.check(errors_after == errors + 1, name + ": CNT_RING_ERRORS " + num(errors_after) + ", expected " +
+                                                     num(errors + 1));
+      const uint32_t groups_after = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+      findings.check(groups_after == groups, name + ": CNT_WEIGHT_GROUPS " + num(groups_after) + ", expected " + num(groups));
+      const WindowSet kept = read_window(h, channel);
+      findings.check(kept == window_of(good), name + ": channel " + num(channel) + " off its good set, " +
+                                                  window_difference(kept, window_of(good)));
+      const WindowSet behind_after = read_window(h, behind);
+      findings.check(behind_after == behind_before, name + ": channel " + num(behind) + " behind the error changed, " +
+                                                        window_difference(behind_after, behind_before));
+      h.memory.clear_errors();
+      h.log(name + ": RING_HEAD " + num(head) + ", IRQ_STATUS " + hex(irq_status) + ", ring errors " + num(errors_after));
+    }
+
+  // the ring still works and nothing was written
+  h.ring.enable(false);
+  h.ring.enable(true);
+  h.axil.write(QH_IRQ_STATUS, kRingErrorBits);
+  const WeightSet last = random_weight_set(h.rng());
+  h.ring.load(250, last);
+  if (!h.ring.wait_drained(40000)) fail("load after the error cases did not drain");
+  const WindowSet landed = read_window(h, 250);
+  findings.check(landed == window_of(last), "load after the error cases: " + window_difference(landed, window_of(last)));
+  findings.check(h.memory.write_bursts() == 0, num(h.memory.write_bursts()) + " write bursts on m_axi");
+  findings.check(h.axil.read(QH_CNT_WRITE_ERRORS) == 0, "CNT_WRITE_ERRORS not zero");
+  h.step(2 * kBeatsPerSpectrum);
+  finish_random(h);
+  h.measure("ring_error_cases", double(number), num(cases.size() * 2), number == cases.size() * 2);
+  findings.finish(h, "ring_error_each_beat");
+}
+
+// descriptor ignored bits and a small ring
+
+// A ring of three entries above 4 GB, kept full (two entries queued) through 24 loads, so head
+// and tail wrap eight times. Every descriptor carries random bits in address bits 2:0 and
+// 63:40 and in bits 63:8 of its channel word, and RING_HEAD is written while loads are queued.
+QH_TEST(ring_descriptor_ignored_bits, 800000) {
+  constexpr unsigned kSize = 3, kLoads = 24;
+  constexpr uint64_t kBase = 0xa500123450, kData = 0xfffff00000;
+  Findings findings;
+
+  // every read must fall on a ring entry or on a set placed
+  std::vector<std::pair<uint64_t, uint64_t>> sets;
+  h.memory.on_read = [&](unsigned, uint64_t address, unsigned beats) {
+    const uint64_t end = address + 8 * beats;
+    bool inside = address >= kBase && end <= kBase + kSize * kDescriptorBytes;
+    for (const auto& [start, stop] : sets) inside = inside || (address >= start && end <= stop);
+    findings.check(inside, "m_axi read of " + num(beats) + " beats at " + hex(address) + " outside the ring and the sets");
+  };
+
+  h.axil.write(QH_RING_BASE_LO, uint32_t(kBase));
+  h.axil.write(QH_RING_BASE_HI, uint32_t(kBase >> 32));
+  h.axil.write(QH_RING_SIZE, kSize);
+  h.axil.write(QH_RING_TAIL, 0);
+  h.axil.write(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK);
+  h.source.set_rate(SourceRate::nominal_random);
+  feed_random(h);
+  h.step(2000);
+
+  struct Load {
+    unsigned channel, version;
+    WeightSet weights;
+  };
+  std::vector<Load> queued;
+  std::map<unsigned, WeightSet> newest;
+  unsigned tail = 0, head = 0, head_writes = 0;
+  auto track_head = [&] {
+    const uint32_t seen = h.axil.read(QH_RING_HEAD);
+    const unsigned moved = (seen + kSize - head) % kSize;
+    findings.check(seen < kSize && moved <= queued.size(),
+                   "RING_HEAD read " + num(seen) + " from " + num(head) + " with " + num(queued.size()) + " queued");
+    for (unsigned n = 0; n < moved && !queued.empty(); ++n) {
+      h.model.require_version(queued.front().channel, queued.front().version, h.model.spectrum_index() + 1);
+      newest[queued.front().channel] = queued.front().weights;
+      queued.erase(queued.begin());
+    }
+    head = seen;
+  };
+
+  for (unsigned n = 0; n < kLoads; ++n) {
+    const uint64_t give_up = h.cycle() + 60000;
+    while ((tail + 1) % kSize == head) {
+      if (h.cycle() > give_up) fail("ring full for 60,000 cycles at load " + num(n));
+      h.step(16);
+      track_head();
+    }
+
+    // the set, 8-byte aligned anywhere in its own 8 KB, and its descriptor with junk in the ignored bits
+    const unsigned channel = unsigned(h.rng()() % 8) * 31 + 5;
+    const WeightSet weights = random_weight_set(h.rng());
+    const uint64_t address = kData + uint64_t(n) * 8192 + 8 * (h.rng()() % 896);
+    const std::vector<uint8_t> bytes = weights.to_host();
+    h.memory.write(address, bytes.data(), bytes.size());
+    sets.push_back({address, address + kWeightSetBytes});
+    const uint64_t low = 1 + h.rng()() % 7, high = (h.rng()() | 1) << 40;
+    const uint64_t entry = kBase + uint64_t(tail) * kDescriptorBytes;
+    h.memory.write64(entry, address | low | high);
+    h.memory.write64(entry + 8, channel | ((h.rng()() | 1) << 8));
+    queued.push_back({channel, h.model.add_version(channel, weights, h.model.spectrum_index()), weights});
+    tail = (tail + 1) % kSize;
+    h.axil.write(QH_RING_TAIL, tail);
+
+    // a write of the read-only head while the entry is queued
+    if (n % 5 == 2) {
+      const AxiResp resp = h.axil.write_resp(QH_RING_HEAD, (head + 2) % kSize);
+      findings.check(resp == AxiResp::slverr, "RING_HEAD write answered resp " + num(unsigned(resp)) + ", expected SLVERR");
+      ++head_writes;
+    }
+    track_head();
+  }
+
+  const uint64_t give_up = h.cycle() + 80000;
+  while (head != tail || !queued.empty()) {
+    if (h.cycle() > give_up) fail("ring did not drain, RING_HEAD " + num(head) + " RING_TAIL " + num(tail));
+    h.step(32);
+    track_head();
+  }
+  findings.check(poll_until(h, [&] { return !(h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK); }, 20000),
+                 "RING_STATUS.BUSY still high with RING_HEAD at RING_TAIL");
+  const uint32_t status = h.axil.read(QH_RING_STATUS);
+  findings.check(!(status & QH_RING_STATUS_ERROR_MASK), "RING_STATUS.ERROR set");
+  const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  findings.check(groups == kLoads, "CNT_WEIGHT_GROUPS " + num(groups) + ", expected " + num(kLoads));
+  findings.check(h.axil.read(QH_CNT_RING_ERRORS) == 0, "CNT_RING_ERRORS not zero");
+  for (const auto& [channel, weights] : newest) {
+    const WindowSet seen = read_window(h, channel);
+    findings.check(seen == window_of(weights), "channel " + num(channel) + " off its newest set, " +
+                                                   window_difference(seen, window_of(weights)));
+  }
+  h.log(num(kLoads) + " loads through a ring of " + num(kSize) + ", " + num(newest.size()) + " channels, " +
+        num(head_writes) + " RING_HEAD writes");
+
+  // the ring disabled while a set is read, with one more entry queued behind it
+  const unsigned reading = tail, after = (tail + 1) % kSize;
+  std::array<WeightSet, 2> last_sets = {random_weight_set(h.rng()), random_weight_set(h.rng())};
+  std::array<uint64_t, 2> last_address{};
+  std::array<uint64_t, 2> first_read = {0, 0};
+  for (unsigned n = 0; n < 2; ++n) {
+    last_address[n] = kData + uint64_t(kLoads + n) * 8192 + 8 * (h.rng()() % 896);
+    const std::vector<uint8_t> bytes = last_sets[n].to_host();
+    h.memory.write(last_address[n], bytes.data(), bytes.size());
+    sets.push_back({last_address[n], last_address[n] + kWeightSetBytes});
+    const uint64_t entry = kBase + uint64_t(n == 0 ? reading : after) * kDescriptorBytes;
+    h.memory.write64(entry, last_address[n]);
+    h.memory.write64(entry + 8, n == 0 ? 240 : 241);
+  }
+  const unsigned version = h.model.add_version(240, last_sets[0], h.model.spectrum_index());
+  auto checked_read = h.memory.on_read;
+  h.memory.on_read = [&, checked_read](unsigned id, uint64_t address, unsigned beats) {
+    checked_read(id, address, beats);
+    for (unsigned n = 0; n < 2; ++n)
+      if (first_read[n] == 0 && address >= last_address[n] && address < last_address[n] + kWeightSetBytes)
+        first_read[n] = h.cycle();
+  };
+  tail = (tail + 2) % kSize;
+  h.axil.write(QH_RING_TAIL, tail);
+  if (!h.wait([&] { return first_read[0] != 0; }, 20000)) fail("the set of channel 240 was not read");
+  h.axil.write(QH_RING_CONTROL, 0);
+  const uint64_t disabled = h.cycle();
+  const bool idle = poll_until(h, [&] { return !(h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK); }, 20000);
+  findings.check(idle, "RING_STATUS.BUSY high 20,000 cycles after the ring was disabled");
+  h.step(2000);
+  const uint32_t stopped_head = h.axil.read(QH_RING_HEAD);
+  const uint32_t stopped_groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  h.log("disabled at cycle " + num(disabled) + ", " + num(disabled - first_read[0]) +
+        " cycles after the first read of the set, RING_HEAD " + num(stopped_head) + ", weight groups " +
+        num(stopped_groups) + (first_read[1] ? ", the set behind read at " + num(first_read[1]) : ""));
+  findings.check(stopped_head == after, "RING_HEAD " + num(stopped_head) + " after the ring was disabled during a set, " +
+                                            "expected " + num(after) + ", past the entry being read");
+  findings.check(stopped_groups == kLoads + 1, "CNT_WEIGHT_GROUPS " + num(stopped_groups) +
+                                                   " after the ring was disabled during a set, expected " +
+                                                   num(kLoads + 1));
+  findings.check(first_read[1] == 0, "the set behind the entry being read was read after the ring was disabled");
+  const WindowSet finished = read_window(h, 240);
+  findings.check(finished == window_of(last_sets[0]),
+                 "channel 240 after the ring was disabled during its set, " +
+                     window_difference(finished, window_of(last_sets[0])));
+  if (stopped_head == after) h.model.require_version(240, version, h.model.spectrum_index() + 1);
+
+  h.step(2 * kBeatsPerSpectrum);
+  finish_random(h);
+  h.memory.on_read = nullptr;
+  h.measure("ring_loads_landed", double(groups), num(kLoads), groups == kLoads);
+  findings.finish(h, "ring_descriptor_ignored_bits");
+}
+
+// a weight load and a covariance export on m_axi together
+
+namespace {
+
+// samples of two mapped channels from a hash of the run, spectrum, channel and input
+Vector hashed_vector(uint64_t seed, uint64_t spectrum, unsigned channel) {
+  Vector x{};
+  for (unsigned i = 0; i < kInputs; ++i) {
+    uint64_t v = seed * 0x9e3779b97f4a7c15ull ^ (spectrum << 20) ^ (uint64_t(channel) << 8) ^ i;
+    v ^= v >> 33;
+    v *= 0xff51afd7ed558ccdull;
+    v ^= v >> 29;
+    x[i] = {int32_t(v % 121) - 60, int32_t((v >> 16) % 121) - 60};
+  }
+  return x;
+}
+
+}  // namespace
+
+// Slots 0 and 1 mapped and exported, with stalls on every m_axi channel. A weight set read answered
+// with an error while slot 0's record is on the bus, then four loads while slot 1's record is on the
+// bus with an error response on one of its write bursts. Each error must act only on its own path.
+QH_TEST(ring_export_errors_apart, 700000) {
+  constexpr unsigned kChannel0 = 60, kChannel1 = 61;
+  constexpr uint64_t kClose1 = 1055, kClose2 = 1087;
+  const AxiResp read_resp = h.seed() % 2 ? AxiResp::slverr : AxiResp::decerr;
+  const AxiResp write_resp = h.seed() % 2 ? AxiResp::decerr : AxiResp::slverr;
+  Findings findings;
+
+  CovBench bench(h);
+  const uint64_t seed = h.seed();
+  bench.sample = [seed](uint64_t spectrum, unsigned channel) {
+    return channel == kChannel0 || channel == kChannel1 || (channel >= 100 && channel <= 160 && channel % 10 == 0)
+               ? hashed_vector(seed, spectrum, channel)
+               : Vector{};
+  };
+  bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+  bench.export_setup(kExportBase, 0x7, 1);
+  h.axil.write(QH_AW_TIMEOUT, 64);
+  bench.map(kChannel0, 0);
+  bench.map(kChannel1, 1);
+  bench.commit_table();
+  bench.enable(true);
+  // filler spectra cut after channel 1, the first and last of every period whole
+  for (uint64_t s = 1; s <= 991; ++s)
+    if (s % 32 != 0 && s % 32 != 31) bench.aborts[s] = {Abort::early_sos, 1};
+  for (uint64_t s = kClose1 + 9; s < kClose2 - 1; ++s)
+    if (s % 32 != 0 && s % 32 != 31) bench.aborts[s] = {Abort::early_sos, 1};
+  // slot 2's header address held past AW_TIMEOUT, and its one masked burst answered with an error
+  bench.on_boundary = [&](uint64_t boundary) {
+    if (boundary != kClose2 + 1) return;
+    h.memory.hold_awready(400);
+    h.memory.inject_write_error(0, write_resp);
+  };
+
+  h.ring.setup(kRingBase, kRingEntries, kWeightBase);
+  h.ring.enable(true);
+  std::map<unsigned, WeightSet> loaded;
+  for (unsigned channel : {100u, 110u, 120u, 130u}) {
+    loaded[channel] = random_weight_set(h.rng());
+    h.ring.load(channel, loaded[channel]);
+  }
+  if (!h.ring.wait_drained(40000)) fail("first loads did not drain");
+
+  // export headers and weight reads as they are issued
+  uint64_t header[2] = {0, 0};
+  h.monitors.push_back([&header](Harness& harness) {
+    Vqh_top& top = harness.top();
+    if (!(top.m_axi_awvalid && top.m_axi_awready)) return;
+    for (unsigned slot = 0; slot < 2; ++slot)
+      if (top.m_axi_awaddr == kExportBase + slot * 8192) header[slot] = harness.cycle();
+  });
+  std::vector<std::pair<uint64_t, uint64_t>> reads;   // cycle, address
+  h.memory.on_read = [&](unsigned, uint64_t address, unsigned) { reads.push_back({h.cycle(), address}); };
+  h.memory.keep_write_log = true;
+  h.memory.set_stalls(AxiStalls{0.3, 0.3, 0.6, 0.3, 0.3});
+  bench.start(SourceRate::nominal_regular, kClose2 + 1 + 24);
+
+  // a weight read error while slot 0's record is on the bus
+  if (!h.wait([&] { return header[0] != 0; }, 600000)) fail("no record header for slot 0");
+  const uint64_t broken = h.ring.data_address(h.ring.tail());
+  h.memory.inject_read_error(broken + 512, 8, read_resp);
+  const unsigned lost = h.ring.load(140, random_weight_set(h.rng()));
+  h.model.cancel_version(140, lost);
+  uint64_t error_read = 0;
+  if (!h.wait([&] {
+        for (const auto& [cycle, address] : reads)
+          if (address <= broken + 512 && broken + 512 < address + 128) error_read = cycle;
+        return error_read != 0;
+      }, 20000))
+    fail("the failing weight burst was not read");
+  if (!poll_until(h, [&] { return (h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_ERROR_MASK) != 0; }, 20000))
+    fail("RING_STATUS.ERROR not set after a " + std::string(resp_name(read_resp)) + " on weight data");
+  const uint32_t irq_read = h.axil.read(QH_IRQ_STATUS);
+  findings.check((irq_read & kRingErrorBits) == QH_IRQ_RING_ERROR_MASK,
+                 "after the read error IRQ_STATUS " + hex(irq_read) + ", expected RING_ERROR alone of the two");
+  findings.check(h.axil.read(QH_CNT_RING_ERRORS) == 1, "CNT_RING_ERRORS not 1 after the read error");
+  findings.check(h.axil.read(QH_CNT_WRITE_ERRORS) == 0, "CNT_WRITE_ERRORS raised by a read error");
+  h.memory.clear_errors();
+  h.ring.enable(false);
+  h.ring.enable(true);
+  h.axil.write(QH_IRQ_STATUS, kRingErrorBits);
+
+  // four loads and a write error while slot 1's record is on the bus
+  if (!h.wait([&] { return header[1] != 0; }, 600000)) fail("no record header for slot 1");
+  h.memory.inject_write_error(3, write_resp);
+  const size_t reads_before = reads.size();
+  for (unsigned channel : {100u, 110u, 150u, 160u}) {
+    loaded[channel] = random_weight_set(h.rng());
+    h.ring.load(channel, loaded[channel]);
+  }
+  if (!h.ring.wait_drained(60000)) fail("loads beside slot 1's record did not drain");
+  const uint64_t first_load_read = reads.size() > reads_before ? reads[reads_before].first : 0;
+  const uint32_t ring_status = h.axil.read(QH_RING_STATUS);
+  findings.check(!(ring_status & QH_RING_STATUS_ERROR_MASK), "RING_STATUS.ERROR set by a write error");
+  findings.check(h.axil.read(QH_CNT_RING_ERRORS) == 1, "CNT_RING_ERRORS moved on a write error");
+  auto status_response = [&h](unsigned slot) {
+    const uint64_t status_beat = kExportBase + slot * 8192 + 529 * 8;
+    for (const WriteBurst& burst : h.memory.write_log)
+      if (burst.address <= status_beat && status_beat < burst.address + 8 * burst.beats) return burst.response_cycle;
+    return uint64_t(0);
+  };
+  if (!h.wait([&] { return status_response(1) != 0; }, 200000)) fail("slot 1's record did not finish");
+  const uint32_t irq_write = h.axil.read(QH_IRQ_STATUS);
+  findings.check((irq_write & kRingErrorBits) == QH_IRQ_WRITE_ERROR_MASK,
+                 "after the write error IRQ_STATUS " + hex(irq_write) + ", expected WRITE_ERROR alone of the two");
+  const uint32_t write_errors = h.axil.read(QH_CNT_WRITE_ERRORS);
+  findings.check(write_errors == 1, "CNT_WRITE_ERRORS " + num(write_errors) + " after slot 1's record, expected 1");
+  h.axil.write(QH_IRQ_STATUS, kRingErrorBits);
+
+  bench.finish();
+  const uint32_t irq_masked = h.axil.read(QH_IRQ_STATUS);
+  findings.check((irq_masked & kRingErrorBits) == QH_IRQ_WRITE_ERROR_MASK,
+                 "after the error on slot 2's masked burst IRQ_STATUS " + hex(irq_masked) +
+                     ", expected WRITE_ERROR alone of the two");
+  const uint32_t masked_errors = h.axil.read(QH_CNT_WRITE_ERRORS);
+  findings.check(masked_errors == 2, "CNT_WRITE_ERRORS " + num(masked_errors) +
+                                         " after the error on slot 2's masked burst, expected 2");
+  unsigned slot2_bursts = 0;
+  for (const WriteBurst& burst : h.memory.write_log)
+    if (burst.address >= kExportBase + 2 * 8192 && burst.address < kExportBase + 3 * 8192) {
+      ++slot2_bursts;
+      findings.check(burst.address == kExportBase + 2 * 8192 && burst.resp == write_resp &&
+                         std::all_of(burst.strobes.begin(), burst.strobes.end(), [](uint8_t s) { return s == 0; }),
+                     "slot 2's burst at " + hex(burst.address) + " is not its masked header answered with the error");
+    }
+  findings.check(slot2_bursts == 1, num(slot2_bursts) + " bursts in slot 2's record, expected its masked header alone");
+  for (const auto& [channel, weights] : loaded) {
+    const WindowSet seen = read_window(h, channel);
+    findings.check(seen == window_of(weights), "channel " + num(channel) + " off its newest set, " +
+                                                   window_difference(seen, window_of(weights)));
+  }
+  findings.check(h.axil.read(QH_CNT_WEIGHT_GROUPS) == 8, "CNT_WEIGHT_GROUPS not 8");
+
+  // both errors fell inside their record's time on the bus
+  h.log("slot 0 record " + num(header[0]) + " to " + num(status_response(0)) + ", failing weight read at " +
+        num(error_read) + "; slot 1 record " + num(header[1]) + " to " + num(status_response(1)) +
+        ", first weight read at " + num(first_load_read));
+  findings.check(header[0] < error_read && error_read < status_response(0),
+                 "the failing weight read did not fall inside slot 0's record");
+  findings.check(header[1] < first_load_read && first_load_read < status_response(1),
+                 "the loads did not start inside slot 1's record");
+
+  // records exact, slot 2's export skipped
+  try {
+    const RecordSummary summary = bench.check_records(true);
+    findings.check(summary.complete == 2 && summary.abandoned == 1 && summary.unmatched_due == 1,
+                   "records: " + num(summary.complete) + " complete, " + num(summary.abandoned) + " abandoned, " +
+                       num(summary.unmatched_due) + " due and missing, expected 2, 1 and 1");
+    bench.check_outcome_counters();
+  } catch (const TestFailure& failure) {
+    findings.check(false, failure.what());
+  }
+  const uint32_t done = h.axil.read(QH_CNT_EXPORT_DONE), skipped = h.axil.read(QH_CNT_EXPORT_SKIPPED);
+  findings.check(done == 2 && skipped == 1,
+                 "CNT_EXPORT_DONE " + num(done) + " and CNT_EXPORT_SKIPPED " + num(skipped) + ", expected 2 and 1");
+  h.memory.on_read = nullptr;
+  findings.finish(h, "ring_export_errors_apart");
+}
