@@ -418,7 +418,8 @@ QH_TEST(cov_restart_open, 1600000) {
   for (unsigned s = 0; s < 4; ++s) {
     const uint32_t slot = h.axil.read(QH_SLOT_STATUS(s));
     const unsigned failures = (slot & QH_SLOT_STATUS_FAIL_COUNT_MASK) >> QH_SLOT_STATUS_FAIL_COUNT_SHIFT;
-    if (failures != 0) fail("slot " + std::to_string(s) + " FAIL_COUNT " + std::to_string(failures) + " after the restart");
+    if (failures != 0)
+      fail("slot " + std::to_string(s) + " FAIL_COUNT " + std::to_string(failures) + " after the restart");
   }
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
