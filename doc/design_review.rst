@@ -28,7 +28,7 @@ Findings on the plan
      - Start and close marks stay pending in ``qh_sched`` until a half that
        carries them reaches the ACM. A close without a snapshot is carried out
        as a readout, and a close pending with a start reads out first.
-     - ``cov_lost_marks``
+     - ``cov_lost_marks``, ``cov_lost_marks_close``
    * - 2
      - A one-entry-wide triangle RAM needs 528 cycles to fill, more than the
        accumulator read port has free in a spectrum with 32 slots, so the next
@@ -159,7 +159,8 @@ Second reading
      - Data corruption
      - Marks are attached when a capture begins and cleared when that half is
        handed over. An aborted half leaves them pending.
-     - ``review_marks_reverse_map``, ``cov_lost_marks``
+     - ``review_marks_reverse_map``, ``cov_lost_marks``,
+       ``cov_lost_marks_close``
    * - 18
      - A dropped column replaced by the same basis vector every iteration keeps
        a large Rayleigh quotient, Sigma lambda exceeds the trace, sigma^2 floors

@@ -398,6 +398,9 @@ not with its own data.
    * - cov_lost_marks
      - 32 slots, an early sos on slot 3's start spectrum, ACM overruns on slot 3's close and slot 4's start (placed by one full-rate spectrum and each confirmed by the poll), a channel error on slot 4's close, records exact, and in each of the two windows at most its whole spectra less the three lost ones (1021 in an uncut window). Spectra 1 to 89 and 136 to 991 are cut after channel 7, because the overrun poll needs about 25 cycles of every spectrum
      - short
+   * - cov_lost_marks_close
+     - the losses of cov_lost_marks, run on until the next windows of slots 3 and 4 have closed. Each of those windows starts in the spectrum that carries the previous window's lost or aborted close, and each of the four windows of slots 3 and 4 must be solved and must take exactly the spectra of its schedule window that were neither cut, aborted nor lost to an overrun. The other 30 slots are unmapped in spectrum 1160, after the first closes of slots 0 to 4, so that only the two later solves run and no close finds the solver busy. All 37 records are complete and exact, 7 closes are solved and 30 unmapped, and the outcome, ACM overrun and export counters are as modelled. Spectra 1161 to 2142 are cut after channel 7 as well, and from slot 3's second close on every spectrum is whole to give its solve its time. The uncut run makes the same checks, and the two branches of ``qh_mvu_norm`` that only it reaches are reached by cov_lost_marks. About 660,000 cycles
+     - short
    * - cov_peak_overrun
      - 1024 spectra at one beat a cycle with 32 slots, every overrun tied to its boundary, records of slots 0 to 2 exact
      - short

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -72,6 +73,29 @@ void log_records(CovBench& bench) {
 void cut_filler(CovBench& bench, unsigned period, uint64_t first, uint64_t last, unsigned channels = 1) {
   for (uint64_t s = first; s <= last; ++s)
     if (s % period != 0 && s % period != period - 1) bench.aborts[s] = {Abort::early_sos, channels};
+}
+
+// aborts and acm overruns on the start and close spectra of slots 3 and 4
+constexpr uint64_t kStart3 = 3 * 32, kClose3 = 3 * 32 + 1023, kStart4 = 4 * 32, kClose4 = 4 * 32 + 1023;
+
+void plant_lost_marks(CovBench& bench) {
+  // a full-rate spectrum is shorter than a 32-slot pass, so the boundary after it finds no free half
+  bench.aborts[kStart3] = {Abort::early_sos, 200};
+  bench.aborts[kClose4] = {Abort::channel_error, 150};
+  for (uint64_t lost : {kClose3, kStart4}) {
+    bench.rate_at[lost - 1] = SourceRate::full;
+    bench.rate_at[lost] = SourceRate::nominal_regular;
+  }
+  // Spectra around the planted losses and from a period before the first close stay whole. The overrun
+  // poll needs about 25 cycles of every spectrum, so the cut ones keep eight channels.
+  cut_filler(bench, 32, 1, 89, 8);
+  cut_filler(bench, 32, 136, 991, 8);
+}
+
+void check_planted_overruns(const CovBench& bench) {
+  for (uint64_t lost : {kClose3, kStart4})
+    if (!bench.overrun_at(lost))
+      fail("no acm overrun at boundary " + std::to_string(lost) + ", so the case was not exercised");
 }
 
 // closes in schedule order: slot k closes at kP + mN_int + N_int - 1 and its record follows in the next spectrum
@@ -176,43 +200,29 @@ QH_TEST(cov_exact_peak, 1400000) {
   final_checks(bench, summary);
 }
 
-// aborts and acm overruns on the start and close spectra of slots 3 and 4
+// the planted losses up to the first closes of slots 3 and 4
 QH_TEST(cov_lost_marks, 600000) {
   CovSetup setup;
   for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
   setup.spectra = 4 * 32 + 1024 + 2;
   setup.seed = 7;
-  const uint64_t start3 = 3 * 32, close3 = 3 * 32 + 1023, start4 = 4 * 32, close4 = 4 * 32 + 1023;
 
   CovBench bench(h);
   configure(bench, setup, cov_samples(h, setup, "lost_marks"));
   log_records(bench);
-
-  // a full-rate spectrum is shorter than a 32-slot pass, so the boundary after it finds no free half
-  bench.aborts[start3] = {Abort::early_sos, 200};
-  bench.aborts[close4] = {Abort::channel_error, 150};
-  for (uint64_t lost : {close3, start4}) {
-    bench.rate_at[lost - 1] = SourceRate::full;
-    bench.rate_at[lost] = SourceRate::nominal_regular;
-  }
-  // Spectra around the planted losses and from a period before the first close stay whole. The overrun
-  // poll needs about 25 cycles of every spectrum, so the cut ones keep eight channels.
-  cut_filler(bench, 32, 1, 89, 8);
-  cut_filler(bench, 32, 136, 991, 8);
+  plant_lost_marks(bench);
   bench.start(SourceRate::nominal_regular, setup.spectra, true);
   bench.finish();
   const RecordSummary summary = bench.check_records(true);
 
-  for (uint64_t lost : {close3, start4})
-    if (!bench.overrun_at(lost))
-      fail("no acm overrun at boundary " + std::to_string(lost) + ", so the case was not exercised");
+  check_planted_overruns(bench);
   // the pass may wait for the export of a close met by a start, and any spectrum that wait costs is
   // a counted overrun that the model already follows, so only the planted losses are required here
   for (const qh_model::Close& close : bench.closes) {
     if (close.slot != 3 && close.slot != 4) continue;
-    const uint64_t first = close.slot == 3 ? start3 : start4, last = close.slot == 3 ? close3 : close4;
+    const uint64_t first = close.slot == 3 ? kStart3 : kStart4, last = close.slot == 3 ? kClose3 : kClose4;
     unsigned most = 0;
-    for (uint64_t s = first; s <= last; ++s) most += !bench.aborts.count(s) && s != close3 && s != start4;
+    for (uint64_t s = first; s <= last; ++s) most += !bench.aborts.count(s) && s != kClose3 && s != kStart4;
     h.log("slot " + std::to_string(close.slot) + " window took " + std::to_string(close.snapshots) +
           " snapshots, at most " + std::to_string(most));
     if (close.snapshots > most)
@@ -220,6 +230,77 @@ QH_TEST(cov_lost_marks, 600000) {
            " snapshots in the model, expected at most " + std::to_string(most));
   }
   if (summary.complete != 5) fail("expected 5 complete records, slots 0 to 4");
+  final_checks(bench, summary);
+}
+
+// The losses of cov_lost_marks, run on until the next windows of slots 3 and 4 close. Every other slot
+// is unmapped in spectrum 1160, once the first closes of slots 0 to 4 are carried out, so that only the
+// two solves of those windows run and no close finds the solver busy.
+QH_TEST(cov_lost_marks_close, 1000000) {
+  constexpr uint64_t kUnmapSpectrum = 1160;
+  CovSetup setup;
+  for (unsigned s = 0; s < 32; ++s) setup.slots.push_back(s);
+  setup.spectra = 4 * 32 + 2 * 1024 + 2;
+  setup.seed = 7;
+
+  CovBench bench(h);
+  configure(bench, setup, cov_samples(h, setup, "lost_marks_close"));
+  log_records(bench);
+  plant_lost_marks(bench);
+  // slot 4's second close must find slot 3's second solve finished
+  cut_filler(bench, 32, kUnmapSpectrum + 1, kClose3 + 1024, 8);
+  bench.start(SourceRate::nominal_regular, setup.spectra, true);
+
+  if (!bench.wait_boundaries(kUnmapSpectrum + 1, 1000000))
+    fail("stream stalled before spectrum " + std::to_string(kUnmapSpectrum));
+  h.step(100);
+  for (unsigned s = 0; s < 32; ++s)
+    if (s != 3 && s != 4) bench.unmap(channel_of(s));
+  bench.commit_table();
+  if (bench.boundaries() != kUnmapSpectrum + 1)
+    fail("table writes ran past spectrum " + std::to_string(kUnmapSpectrum));
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+
+  check_planted_overruns(bench);
+
+  // a lost mark rides on the next captured spectrum, so each window sums exactly its captured spectra
+  auto captured = [&bench](uint64_t first, uint64_t last) {
+    unsigned count = 0;
+    for (uint64_t s = first; s <= last; ++s) count += !bench.aborts.count(s) && !bench.overrun_at(s);
+    return count;
+  };
+  std::map<int, unsigned> closes_of;
+  unsigned solved = 0, unmapped = 0;
+  for (const qh_model::Close& close : bench.closes) {
+    const unsigned number = closes_of[close.slot]++;
+    solved += close.outcome == qh_model::Outcome::solved;
+    unmapped += close.outcome == qh_model::Outcome::unmapped;
+    if (close.slot != 3 && close.slot != 4) continue;
+    const uint64_t first = (close.slot == 3 ? kStart3 : kStart4) + 1024 * number;
+    const unsigned expected = captured(first, first + 1023);
+    h.log("slot " + std::to_string(close.slot) + " close " + std::to_string(number + 1) + ": " +
+          qh_model::describe(close) + ", " + std::to_string(expected) + " captured spectra");
+    if (close.window_first != first || close.window_last != first + 1023)
+      fail("slot " + std::to_string(close.slot) + " closed window " + std::to_string(close.window_first) + ".." +
+           std::to_string(close.window_last) + ", expected " + std::to_string(first) + ".." +
+           std::to_string(first + 1023));
+    if (close.outcome != qh_model::Outcome::solved)
+      fail("slot " + std::to_string(close.slot) + " close " + std::to_string(number + 1) + " is " +
+           qh_model::outcome_name(close.outcome) + " in the model, expected solved");
+    if (close.snapshots != expected)
+      fail("slot " + std::to_string(close.slot) + " window " + std::to_string(first) + " took " +
+           std::to_string(close.snapshots) + " snapshots in the model, expected " + std::to_string(expected));
+  }
+  if (closes_of[3] != 2 || closes_of[4] != 2)
+    fail("slots 3 and 4 closed " + std::to_string(closes_of[3]) + " and " + std::to_string(closes_of[4]) +
+         " times, expected twice each");
+  // first closes of slots 0 to 4 and the two after the losses are solved, slots 5 to 31 and the
+  // second windows of slots 0 to 2 close unmapped
+  if (solved != 7 || unmapped != 30)
+    fail(std::to_string(solved) + " solved and " + std::to_string(unmapped) +
+         " unmapped closes in the model, expected 7 and 30");
+  if (summary.complete != 37) fail(std::to_string(summary.complete) + " complete records, expected 37");
   final_checks(bench, summary);
 }
 
