@@ -117,6 +117,18 @@ Checks not run or not in CI
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.
        Unbounded attempts did not finish within 15 minutes.
+   * - Register collisions not reached
+     - No test reaches a counter's saturation at 2^32 - 1, which takes 2^32
+       events and is out of reach of a top-level simulation. A clear meeting
+       an event in its exact cycle is swept on 14 counters and on the
+       ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR and WRITE_ERROR.
+       It is not swept on the other counters (``CNT_SATURATIONS`` with its
+       weight among them), on STALE and SOLVE_DONE, or on
+       ``TABLE_STATUS.REJECT``. A rejection reported within three cycles of
+       its ``TABLE_WRITE`` can meet a clear only if the clear is carried out
+       in those cycles, which the rule that a write waits for the response
+       before it seems to exclude. This was found by reasoning and has not
+       been probed.
 
 Weaknesses
 ----------
@@ -217,3 +229,20 @@ Weaknesses
        that an error on the masked burst of a timed-out record is counted.
        ``ring_descriptor_ignored_bits`` and ``ring_export_errors_apart`` check
        these three as assumptions, and the design meets them.
+   * - Register outcomes without a documented rule
+     - The interface document gives the outcome of an event meeting a write
+       of one for the ``IRQ_STATUS`` bits and ``TABLE_STATUS.REJECT``, but
+       not for a ``STALE_SLOTS`` bit set in the cycle that a write of one
+       clears it. It gives no outcome for a
+       second GO or a write of GO clear while a table commit is pending. For
+       a memory window read that meets a write of the same word by the
+       design, it gives the arbitration but not which data the read returns,
+       and it gives no bound on how long the read can wait. A user would
+       expect the ``STALE_SLOTS`` bit to stay set as an ``IRQ_STATUS`` bit
+       does, the shadow to be applied once and not cancelled, and the word
+       before or after the write, never an older one after a newer one.
+       ``regs_meet_table_pending`` and ``regs_meet_window_load`` check the
+       last two as assumptions, on the quiescent and shift windows during
+       weight loads only, and the design meets them. No test drives the
+       ``STALE_SLOTS`` case or reads the projected, bank shift or warm-start
+       windows while the solver writes them.

@@ -836,6 +836,43 @@ does not fall) and by no later one.
        only every 32nd spectrum and the clipped one are whole, and the others
        are cut after channel 0. The test reaches the same checks and cover
        points as with whole spectra.
+   * - regs_meet_read_write
+     - A read started from three cycles before to six cycles after a write
+       of the same address, in all three write orders, with AR, AW and W
+       taken in one cycle at offset 0. The writes are clears of
+       ``CNT_FRAME_CHANNEL`` and ``CLIP_COUNT`` 0 and writes of one to
+       ``IRQ_STATUS.FRAME_ERROR`` and ``TABLE_STATUS.REJECT``, each raised
+       again before every meet by a channel error or a rejected
+       ``TABLE_WRITE``. They are followed by refused writes of ``ID`` and
+       ``TABLE_READ``, strobe 0x3 on ``CLIP_LIMIT`` and 0xE on
+       ``CNT_FRAME_CHANNEL``, the unused word 0x00FFC, the unmapped
+       addresses 0x01000 and 0x90500, a loaded quiescent window word and
+       ``TABLE_COMMIT``. Every read returns the value before or after the
+       write with the documented response, an SLVERR read returns zero, and
+       a read after the write response returns the value after it.
+   * - regs_meet_window_load
+     - Channel 141 loaded 22 times through the ring, two sets at once in
+       every fourth round, under input at one beat a cycle, while one
+       quiescent word of each of its four rows and its shift table word are
+       read back to back. The sets differ in every word read. Each read must
+       answer OKAY with the word of one of the channel's sets, no word may
+       go back to an older set, and every word must read the newest set once
+       ``RING_HEAD`` equals ``RING_TAIL`` with ``RING_STATUS.BUSY`` low.
+       The output is bit-exact with one set per channel and spectrum, and at
+       least one read must see its word change while the load is under way.
+   * - regs_meet_table_pending
+     - Slots 3, 6 and 9 active, then in mid spectrum a shadow write and a
+       commit. Behind the pending commit, channel 20 is moved from slot 6 to
+       7, channel 50 is mapped to slot 6 (free in the shadow, still active
+       for channel 20), channel 60 is mapped to slot 12 (taken in the
+       pending shadow only, so rejected), channel 30 is unmapped and mapped
+       back, channel 10 is rewritten unchanged, and GO is written a second
+       time, followed by a write with GO clear. Until the next boundary the active
+       table, the generations and ``PENDING`` are unchanged and the shadow
+       holds every accepted write. That boundary applies the shadow once
+       and remaps slots 6, 7 and 12 only, ``PENDING`` falls, and a later
+       write without a commit stays in the shadow over two boundaries until
+       its own commit.
 
 The three collision tests above and the four tests from
 host_write_behind_response to reset_clears_table are in
@@ -852,6 +889,17 @@ Where the documents leave a choice, these tests assume the following.
   checked, only its OKAY response.
 * The upper 32 bits of the 64-bit word that carries a weight set's shift word
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
+
+The three tests from regs_meet_read_write on are in
+``dv/tb/tests_reg_meet.cpp``. Where the interface document gives no outcome,
+they assume the following.
+
+* A memory window read returns each word as it was before or after the write
+  that meets it, and a word never reads an older set after a newer one.
+* A second GO while a commit is pending joins that commit, and a write of
+  ``TABLE_COMMIT`` with GO clear neither requests nor cancels a commit.
+* A second channel on a slot is looked for in the shadow, so a slot freed in
+  the shadow can be mapped while the active table still holds it.
 
 Statistics records and active bank
 ----------------------------------

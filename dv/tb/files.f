@@ -23,3 +23,4 @@ dv/model/qh_model_stats.cpp
 dv/tb/tests_base.cpp
 dv/tb/tests_export_ring.cpp
 dv/tb/tests_axi_edges.cpp
+dv/tb/tests_reg_meet.cpp

@@ -1,0 +1,403 @@
+#include <algorithm>
+#include <functional>
+#include <map>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "Vqh_top.h"
+#include "harness.h"
+#include "qh_regs.h"
+
+using namespace qh;
+
+namespace {
+
+constexpr uint64_t kMeetRingBase = 0x50000;
+constexpr uint64_t kMeetWeightBase = 0x600000;
+
+uint32_t map_entry(unsigned channel, unsigned slot) {
+  return channel | (slot << QH_TABLE_WRITE_SLOT_SHIFT) | QH_TABLE_WRITE_MAP_MASK;
+}
+
+InBeat stream_beat(unsigned channel, bool sos, int input0_real = 0) {
+  InBeat beat;
+  beat.channel = channel;
+  beat.sos = sos;
+  beat.set_sample(0, {input0_real, 4});
+  beat.set_sample(3, {-5, 9});
+  return beat;
+}
+
+uint32_t quiescent_address(unsigned channel, unsigned beam, unsigned input) {
+  return QH_QUIESCENT_BASE + 4 * (channel * 256 + beam * 32 + input);
+}
+
+// host port handshakes by cycle, and a partial strobe forced onto the master's write data
+struct PortWatch {
+  uint64_t aw = 0, w = 0, ar = 0;
+  bool strobe_armed = false;
+  uint8_t strobe = 0xf;
+
+  void attach(Harness& h) {
+    h.monitors.push_back([this](Harness& harness) { sample(harness); });
+  }
+
+  void sample(Harness& h) {
+    Vqh_top& top = h.top();
+    if (top.s_axil_awvalid && top.s_axil_awready) aw = h.cycle();
+    if (top.s_axil_wvalid && top.s_axil_wready) w = h.cycle();
+    if (top.s_axil_arvalid && top.s_axil_arready) ar = h.cycle();
+    if (strobe_armed && top.s_axil_wvalid) top.s_axil_wstrb = strobe;
+  }
+};
+
+struct MeetCase {
+  std::string name;
+  uint32_t address;
+  uint32_t data;
+  AxiResp write_resp;
+  AxiResp read_resp;
+  // raises the value before each meet, so that the old and the new value differ
+  std::function<void()> raise;
+  // the value that the write leaves, from the value before it
+  std::function<uint32_t(uint32_t)> after;
+  uint8_t strobe = 0xf;
+};
+
+// A read started from three cycles before to six after a write of the same address, in every write
+// order. The read must return the old or the new value, and a read after both responses the new one.
+void meet_case(Harness& h, PortWatch& watch, Findings& findings, const MeetCase& c,
+               std::map<std::string, unsigned>& outcomes) {
+  unsigned same_cycle = 0;
+  for (int offset = -3; offset <= 6; ++offset)
+    for (WriteOrder order : {WriteOrder::together, WriteOrder::address_first, WriteOrder::data_first}) {
+      if (c.raise) c.raise();
+      uint32_t old_value = 0;
+      const AxiResp before = h.axil.read_resp(c.address, &old_value);
+      require(before == c.read_resp, c.name + ": read before the meet answered resp " + num(unsigned(before)));
+      const uint32_t new_value = c.after(old_value);
+      const std::string label = c.name + " offset " + std::to_string(offset) + " order " + num(unsigned(order));
+
+      watch.strobe = c.strobe;
+      watch.strobe_armed = c.strobe != 0xf;
+      if (offset < 0) {
+        h.axil.start_read(c.address);
+        h.step(unsigned(-offset));
+        h.axil.start_write(c.address, c.data, order, 1);
+      } else {
+        h.axil.start_write(c.address, c.data, order, 1);
+        h.step(unsigned(offset));
+        h.axil.start_read(c.address);
+      }
+      require(h.wait([&] { return !h.axil.read_busy() && !h.axil.write_busy(); }, 4000), label + ": not answered");
+      watch.strobe_armed = false;
+
+      if (offset == 0 && order == WriteOrder::together) {
+        findings.check(watch.ar == watch.aw && watch.aw == watch.w,
+                       label + ": AR in cycle " + num(watch.ar) + ", AW in " + num(watch.aw) + ", W in " +
+                           num(watch.w));
+        same_cycle += watch.ar == watch.aw && watch.aw == watch.w;
+      }
+      const uint32_t seen = h.axil.last_read_data();
+      findings.check(h.axil.last_write_resp() == c.write_resp,
+                     label + ": write answered resp " + num(unsigned(h.axil.last_write_resp())));
+      findings.check(h.axil.last_read_resp() == c.read_resp,
+                     label + ": read answered resp " + num(unsigned(h.axil.last_read_resp())));
+      findings.check(seen == old_value || seen == new_value,
+                     label + ": read returned " + hex(seen) + ", neither the old " + hex(old_value) + " nor the new " +
+                         hex(new_value));
+      if (old_value != new_value) ++outcomes[c.name + (seen == new_value ? " new" : " old")];
+
+      uint32_t later = 0;
+      const AxiResp resp = h.axil.read_resp(c.address, &later);
+      findings.check(resp == c.read_resp && later == new_value,
+                     label + ": read after the write response returned " + hex(later) + ", expected " + hex(new_value));
+    }
+  findings.check(same_cycle == 1, c.name + ": AR, AW and W never taken in one cycle");
+}
+
+}  // namespace
+
+// read and write of one address together on the host port, for the access types other than RW
+QH_TEST(regs_meet_read_write, 600000) {
+  PortWatch watch;
+  watch.attach(h);
+  Findings findings;
+  h.sink.check = false;
+  h.source.set_rate(SourceRate::full);
+
+  const WeightSet set = random_weight_set(h.rng());
+  load_ring(h, kMeetRingBase, kMeetWeightBase, {{5, set}});
+  h.axil.write(QH_TABLE_WRITE, map_entry(1, 5));
+  require(h.model.slot_write(1, 5), "model refused the first mapping of slot 5");
+
+  // framing error with a clipped input 0, and a rejected table write
+  auto frame_error = [&] {
+    h.source.push(stream_beat(0, true, 127));
+    h.source.push(stream_beat(9, false));
+    require(h.wait([&] { return h.source.queued() == 0; }, 200), "input not taken");
+    h.step(20);
+  };
+  auto reject = [&] {
+    h.axil.write(QH_TABLE_WRITE, map_entry(2, 5));
+    require(!h.model.slot_write(2, 5), "model took a second channel on slot 5");
+  };
+  auto cleared = [](uint32_t) { return 0u; };
+  auto kept = [](uint32_t old_value) { return old_value; };
+  const unsigned beam = unsigned(h.rng()() % kBeams), input = unsigned(h.rng()() % kInputs);
+
+  const std::vector<MeetCase> cases = {
+      {"CNT_FRAME_CHANNEL clear", QH_CNT_FRAME_CHANNEL, uint32_t(h.rng()()) | 1, AxiResp::okay, AxiResp::okay,
+       frame_error, cleared},
+      {"CLIP_COUNT0 clear", QH_CLIP_COUNT(0), 0, AxiResp::okay, AxiResp::okay, frame_error, cleared},
+      {"IRQ_STATUS write of one", QH_IRQ_STATUS, QH_IRQ_FRAME_ERROR_MASK, AxiResp::okay, AxiResp::okay, frame_error,
+       [](uint32_t old_value) { return old_value & ~QH_IRQ_FRAME_ERROR_MASK; }},
+      {"TABLE_STATUS REJECT write of one", QH_TABLE_STATUS, QH_TABLE_STATUS_REJECT_MASK, AxiResp::okay, AxiResp::okay,
+       reject, [](uint32_t old_value) { return old_value & ~QH_TABLE_STATUS_REJECT_MASK; }},
+      {"ID refused write", QH_ID, ~QH_ID_VALUE, AxiResp::slverr, AxiResp::okay, nullptr, kept},
+      {"TABLE_READ refused write", QH_TABLE_READ, 0, AxiResp::slverr, AxiResp::okay,
+       [&] { h.axil.write(QH_TABLE_READ_SELECT, 1 | QH_TABLE_READ_SELECT_SHADOW_MASK); }, kept},
+      {"CLIP_LIMIT strobe 0x3", QH_CLIP_LIMIT, 0x1234, AxiResp::slverr, AxiResp::okay, nullptr, kept, 0x3},
+      {"CNT_FRAME_CHANNEL strobe 0xe", QH_CNT_FRAME_CHANNEL, 0, AxiResp::slverr, AxiResp::okay, frame_error, kept, 0xe},
+      {"unused register word 0x0FFC", 0x00ffc, uint32_t(h.rng()()), AxiResp::slverr, AxiResp::slverr, nullptr, kept},
+      {"unmapped 0x01000", 0x01000, uint32_t(h.rng()()), AxiResp::slverr, AxiResp::slverr, nullptr, kept},
+      {"unmapped gap 0x90500", 0x90500, uint32_t(h.rng()()), AxiResp::slverr, AxiResp::slverr, nullptr, kept},
+      {"quiescent window word", quiescent_address(5, beam, input), ~weight_window_word(set.w[beam][input]),
+       AxiResp::slverr, AxiResp::okay, nullptr, kept},
+      {"TABLE_COMMIT", QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK, AxiResp::okay, AxiResp::okay, nullptr, cleared},
+  };
+  std::map<std::string, unsigned> outcomes;
+  for (const MeetCase& c : cases) meet_case(h, watch, findings, c, outcomes);
+
+  expect_read(h, findings, quiescent_address(5, beam, input), weight_window_word(set.w[beam][input]),
+              "quiescent word after the refused writes");
+  expect_read(h, findings, QH_CLIP_LIMIT, QH_CLIP_LIMIT_RESET, "CLIP_LIMIT after the partial writes");
+  std::string text;
+  for (const auto& [name, count] : outcomes) text += " " + name + " " + num(count) + ";";
+  h.log("reads that met a write:" + text);
+  findings.finish(h, "regs_meet_read_write");
+}
+
+namespace {
+
+struct TrackedWord {
+  uint32_t address;
+  unsigned beam, input;
+  bool shift;
+};
+
+uint32_t tracked_value(const WeightSet& set, const TrackedWord& word) {
+  return word.shift ? set.shift : weight_window_word(set.w[word.beam][word.input]);
+}
+
+// a random set whose tracked words differ from every earlier set's
+WeightSet distinct_set(Harness& h, const std::vector<WeightSet>& earlier, const std::vector<TrackedWord>& words) {
+  WeightSet set = random_weight_set(h.rng());
+  for (const TrackedWord& word : words)
+    for (bool clash = true; clash;) {
+      clash = false;
+      for (const WeightSet& other : earlier) clash |= tracked_value(set, word) == tracked_value(other, word);
+      if (!clash) break;
+      if (word.shift) set.shift = uint32_t(h.rng()());
+      else set.w[word.beam][word.input] = {int(h.rng()() % 4095) - 2047, int(h.rng()() % 4095) - 2047};
+    }
+  return set;
+}
+
+}  // namespace
+
+// quiescent and shift window reads of a channel while its weight-load groups are written, at one beat a cycle
+QH_TEST(regs_meet_window_load, 1200000) {
+  constexpr unsigned kChannel = 141, kLoads = 18;
+  Findings findings;
+
+  std::vector<TrackedWord> words;
+  for (unsigned beat = 0; beat < kBeatsPerChannel; ++beat) {
+    const unsigned beam = unsigned(h.rng()() % kBeams), input = 8 * beat + unsigned(h.rng()() % kInputsPerBeat);
+    words.push_back({quiescent_address(kChannel, beam, input), beam, input, false});
+  }
+  words.push_back({QH_SHIFT_TABLE_BASE + 4 * kChannel, 0, 0, true});
+
+  std::vector<WeightSet> sets{distinct_set(h, {}, words)};
+  load_ring(h, kMeetRingBase, kMeetWeightBase, {{kChannel, sets[0]}, {kChannel - 1, random_weight_set(h.rng())}});
+
+  h.source.set_rate(SourceRate::full);
+  h.source.set_feeder([&](StreamSource& source) {
+    source.push_spectrum(random_spectrum(h.rng(), 100));
+    return true;
+  });
+
+  std::vector<size_t> newest(words.size(), 0);
+  uint64_t reads = 0, old_after_issue = 0, changes_in_flight = 0;
+  size_t next = 0;
+  auto read_next = [&](bool in_flight) {
+    const TrackedWord& word = words[next];
+    uint32_t value = 0;
+    const AxiResp resp = h.axil.read_resp(word.address, &value);
+    ++reads;
+    findings.check(resp == AxiResp::okay,
+                   "window read of " + hex(word.address) + " answered resp " + num(unsigned(resp)));
+    std::optional<size_t> version;
+    for (size_t v = 0; v < sets.size(); ++v)
+      if (tracked_value(sets[v], word) == value) version = v;
+    if (!version) {
+      findings.check(false,
+                     "window word " + hex(word.address) + " reads " + hex(value) + ", which no loaded set holds");
+    } else {
+      findings.check(*version >= newest[next], "window word " + hex(word.address) + " went back from set " +
+                                                   num(newest[next]) + " to set " + num(*version));
+      if (in_flight && *version > newest[next]) ++changes_in_flight;
+      if (in_flight && *version + 1 < sets.size()) ++old_after_issue;
+      newest[next] = std::max(newest[next], *version);
+    }
+    next = (next + 1) % words.size();
+  };
+
+  for (unsigned n = 0; n < kLoads; ++n) {
+    // every fourth round queues two sets at once
+    const unsigned queued = n % 4 == 3 ? 2 : 1;
+    for (unsigned k = 0; k < queued; ++k) {
+      sets.push_back(distinct_set(h, sets, words));
+      h.ring.load(kChannel, sets.back());
+    }
+    const uint64_t start = h.cycle();
+    bool drained = false;
+    while (!drained) {
+      for (unsigned k = 0; k < words.size(); ++k) read_next(true);
+      drained = h.ring.head() == h.ring.tail() && !(h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK);
+      require(h.cycle() - start < 40000, "load " + num(n) + " not written within 40000 cycles");
+    }
+    for (unsigned k = 0; k < words.size(); ++k) read_next(false);
+    for (size_t k = 0; k < words.size(); ++k)
+      findings.check(newest[k] == sets.size() - 1, "load " + num(n) + ": window word " + hex(words[k].address) +
+                                                       " reads set " + num(newest[k]) + " after the ring went idle");
+  }
+
+  h.source.set_feeder(nullptr);
+  if (!h.drain(200000)) fail("output did not drain");
+  h.log("window reads " + num(reads) + ", reads of an older set after a load was queued " + num(old_after_issue) +
+        ", words seen changing while a load was under way " + num(changes_in_flight));
+  findings.check(changes_in_flight > 0, "no read saw a word change while its load was under way");
+  findings.check(h.checker.dropped() == 0, num(h.checker.dropped()) + " spectra dropped");
+  findings.check(h.checker.matched() > 0, "no spectrum delivered");
+  findings.finish(h, "regs_meet_window_load");
+}
+
+namespace {
+
+struct TableView {
+  Harness& h;
+  Findings& findings;
+
+  uint32_t entry(unsigned channel, bool shadow) {
+    h.axil.write(QH_TABLE_READ_SELECT, channel | (shadow ? QH_TABLE_READ_SELECT_SHADOW_MASK : 0));
+    return h.axil.read(QH_TABLE_READ);
+  }
+
+  // active and shadow entries of the given channels and every slot's status against the model
+  void check(const std::vector<unsigned>& channels, const std::string& when) {
+    for (unsigned channel : channels)
+      for (bool shadow : {false, true}) {
+        const std::optional<unsigned> slot = shadow ? h.model.shadow_slot(channel) : h.model.active_slot(channel);
+        const uint32_t seen = entry(channel, shadow);
+        const bool ok = slot ? seen == (*slot | QH_TABLE_READ_MAP_MASK) : !(seen & QH_TABLE_READ_MAP_MASK);
+        findings.check(ok, when + ": " + (shadow ? "shadow" : "active") + " entry of channel " + num(channel) +
+                               " reads " + hex(seen) + ", expected " +
+                               (slot ? "slot " + num(*slot) : std::string("unmapped")));
+      }
+    for (unsigned s = 0; s < kSlots; ++s) {
+      const uint32_t status = h.axil.read(QH_SLOT_STATUS(s));
+      const unsigned generation = (status & QH_SLOT_STATUS_GEN_MASK) >> QH_SLOT_STATUS_GEN_SHIFT;
+      findings.check(generation == h.model.generation(s), when + ": slot " + num(s) + " generation " + num(generation) +
+                                                              ", expected " + num(h.model.generation(s)));
+      const std::optional<unsigned> channel = h.model.slot_channel(s);
+      const bool mapped = status & QH_SLOT_STATUS_MAPPED_MASK;
+      const unsigned field = (status & QH_SLOT_STATUS_CHANNEL_MASK) >> QH_SLOT_STATUS_CHANNEL_SHIFT;
+      findings.check(mapped == bool(channel) && (!channel || field == *channel),
+                     when + ": SLOT_STATUS " + num(s) + " reads " + hex(status));
+    }
+  }
+
+  void pending(bool expected, const std::string& when) {
+    const uint32_t status = h.axil.read(QH_TABLE_STATUS);
+    findings.check(bool(status & QH_TABLE_STATUS_PENDING_MASK) == expected,
+                   when + ": TABLE_STATUS " + hex(status) + ", PENDING expected " + num(unsigned(expected)));
+  }
+};
+
+}  // namespace
+
+// shadow writes, a second GO and a write of GO clear while a table commit is pending
+QH_TEST(regs_meet_table_pending, 700000) {
+  Findings findings;
+  TableView table{h, findings};
+  const std::vector<unsigned> channels = {10, 20, 30, 40, 50, 60, 70};
+  h.source.set_rate(SourceRate::full);
+
+  auto write = [&](unsigned channel, std::optional<unsigned> slot, bool accepted, const std::string& what) {
+    h.axil.write(QH_TABLE_WRITE, slot ? map_entry(channel, *slot) : channel);
+    findings.check(h.model.slot_write(channel, slot) == accepted, what + ": the model disagrees with the test");
+    const bool rejected = h.axil.read(QH_TABLE_STATUS) & QH_TABLE_STATUS_REJECT_MASK;
+    findings.check(rejected != accepted, what + (accepted ? ": rejected" : ": not rejected"));
+    if (rejected) h.axil.write(QH_TABLE_STATUS, QH_TABLE_STATUS_REJECT_MASK);
+  };
+  auto spectra = [&](unsigned count) {
+    for (unsigned n = 0; n < count; ++n) h.source.push_spectrum(random_spectrum(h.rng(), 100));
+    require(h.drain(40000), "spectra not delivered");
+  };
+
+  // slots 3, 6 and 9 active
+  write(10, 3, true, "channel 10 on slot 3");
+  write(20, 6, true, "channel 20 on slot 6");
+  write(30, 9, true, "channel 30 on slot 9");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.model.slot_commit();
+  spectra(1);
+  table.pending(false, "after the first commit");
+  table.check(channels, "after the first commit");
+
+  // half a spectrum, then the commit and the writes behind it
+  const std::vector<InBeat> beats = spectrum_beats(random_spectrum(h.rng(), 100));
+  h.source.push(std::vector<InBeat>(beats.begin(), beats.begin() + 512));
+  require(h.wait([&] { return h.source.queued() == 0; }, 2000), "input not taken");
+  write(40, 12, true, "channel 40 on slot 12");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.model.slot_commit();
+  table.pending(true, "after the commit");
+
+  write(20, 7, true, "channel 20 moved to slot 7 while pending");
+  write(50, 6, true, "channel 50 on slot 6, still active for channel 20");
+  write(60, 12, false, "channel 60 on slot 12, taken in the shadow only");
+  write(30, std::nullopt, true, "channel 30 unmapped while pending");
+  write(30, 9, true, "channel 30 back on slot 9");
+  write(10, 3, true, "channel 10 rewritten on slot 3");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.model.slot_commit();
+  table.pending(true, "after a second GO");
+  h.axil.write(QH_TABLE_COMMIT, 0);
+  table.pending(true, "after a write of GO clear");
+  table.check(channels, "while pending");
+  require(h.model.in_spectrum(), "spectrum ended while the table was written");
+
+  // the next sos applies the shadow once
+  h.source.push(std::vector<InBeat>(beats.begin() + 512, beats.end()));
+  spectra(1);
+  table.pending(false, "after the boundary");
+  table.check(channels, "after the boundary");
+  findings.check(h.model.generation(9) == 1 && h.model.generation(3) == 1 && h.model.generation(6) == 2 &&
+                     h.model.generation(7) == 1 && h.model.generation(12) == 1,
+                 "the model's generations are not the ones the test was built for");
+
+  // nothing is left pending, so a later write waits for its own commit
+  write(70, 15, true, "channel 70 on slot 15 after the boundary");
+  spectra(2);
+  table.pending(false, "two boundaries after a write without a commit");
+  table.check(channels, "two boundaries after a write without a commit");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.model.slot_commit();
+  spectra(1);
+  table.pending(false, "after the last commit");
+  table.check(channels, "after the last commit");
+  findings.finish(h, "regs_meet_table_pending");
+}
