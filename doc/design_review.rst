@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second reading of the
-plan and the requirements raised further cases. Each row gives the failing case
-as found, its severity, the fix carried into the design, and the test that
-covers it. A row whose test has not been written says so.
+plan and the requirements raised further cases, and a reading of the register
+and boundary paths of the RTL against the interface document raised case 19.
+Each row gives the failing case as found, its severity, the fix carried into
+the design, and the test that covers it. A row whose test has not been written
+says so.
 
 Findings on the plan
 --------------------
@@ -168,3 +170,29 @@ Second reading
      - A substituted basis vector is orthogonalized against the other columns
        and normalized before R·V, and lambda is summed over kept columns only.
      - ``review_collapse_rank``, solver unit bench
+
+Register writes at a boundary
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A write that clears ``CONTROL.ENABLE`` and takes effect in the cycle of
+       a boundary's sos beat is seen by the schedule's restart decision, which
+       reads the enable, but not by its advance, which reads the running flag
+       one cycle later. That boundary still sets its window marks and counts
+       a spectrum after the clear, and the schedule checker's
+       ``start_enabled`` assertion fails when a start mark rises. A set or an
+       ``N_INT`` write taking effect in the same cycle is seen at that
+       boundary.
+     - Minor
+     - The advance in ``qh_sched_window`` also requires the enable, so a clear
+       is seen from the same boundary as a set.
+     - ``regs_write_at_boundary``

@@ -198,6 +198,15 @@ Weaknesses
        from each process, so the merged hit counts of the points reached
        before the fork are counted twice. Whether a point is hit is not
        affected.
+   * - Start mark pending across a restart
+     - A restart drops every open window and clears the pending start marks
+       of those windows (schedule unit document, section Marks), but the
+       covariance model keeps such a mark pending. The two differ in
+       ``SLOT_STATUS.START_PENDING`` when no half has been handed over since
+       the mark was set, as when every spectrum in between is aborted.
+       ``regs_write_at_boundary`` sends the spectrum after each clear of
+       ``CONTROL.ENABLE`` whole to stay clear of it, and the model has not
+       been changed.
    * - Stale revert and commit at one boundary
      - The interface document gives the outcome when a stale revert and a
        commit of one slot meet at one boundary, but no top-level test

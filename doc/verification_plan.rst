@@ -785,10 +785,29 @@ does not fall) and by no later one.
        only every 32nd spectrum and the clipped one are whole, and the others
        are cut after channel 0. The test reaches the same checks and cover
        points as with whole spectra.
+   * - regs_write_at_boundary
+     - Writes placed to take effect one cycle before, in and one cycle after
+       the cycle in which a boundary's sos beat is accepted, three of each
+       kind. ``CONTROL.ENABLE`` is set while the schedule is stopped and
+       cleared at the boundary that sets slot 1's first start mark, 32 spectra
+       after the restart. ``N_INT`` is changed while the schedule runs.
+       ``TABLE_COMMIT`` applies a changed shadow with slot 0's window open, and
+       ``TABLE_WRITE`` maps a channel while a commit is pending. Each write has
+       AW and W in one cycle, and its handshake and ``s_axil_bvalid`` cycles
+       must be those the interface document gives, with the sos beat held to
+       its planned cycle. The covariance model takes each write before or after
+       that boundary as the interface document gives it (section Where requests
+       meet), and the statistics record of every boundary must match the
+       model's ``SPECTRUM`` and slot fields (marks, ``WINDOW_OPEN``, ``SHORT``,
+       ``MAPPED``, ``CHANNEL``, ``GEN``). The counters are read against the
+       model at the end. Spectra are cut after channel 0 and each sos waits 400
+       cycles after the beat before it. The spectrum after each clear is whole,
+       so its hand-over carries the pending start marks before the next
+       restart.
 
-The three collision tests above and the four tests from
-host_write_behind_response to reset_clears_table are in
-``dv/tb/tests_host_gaps.cpp``, together with weight_ignored_bits,
+The three collision tests above, the four tests from
+host_write_behind_response to reset_clears_table and regs_write_at_boundary
+are in ``dv/tb/tests_host_gaps.cpp``, together with weight_ignored_bits,
 export_period_two, solver_params_sampled, stale_revert_projected,
 stats_aw_timeout_zero, stats_period_rewrite_same and schedule_stop_restart.
 

@@ -96,7 +96,8 @@ module qh_sched_window
 
   // schedule position: the spectrum that began at the latest boundary
   assign target = position_slot + 1'b1;
-  assign advance = boundary && running && !restart;
+  // running falls a cycle after enable, and a boundary in that cycle must not set marks
+  assign advance = boundary && running && enable && !restart;
   assign issue_start = advance && left == '0;
   assign issue_close = advance && left == PeriodWidth'(1) && window_open[target];
 

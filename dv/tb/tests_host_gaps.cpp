@@ -656,6 +656,192 @@ QH_TEST(schedule_stop_restart, 250000) {
   stats.check_counter_reads();
 }
 
+namespace {
+
+// Spectra are cut after channel 0 unless listed whole, and each sos waits kSpacing cycles after the beat
+// before it, so the statistics record of every boundary is written before the next one.
+constexpr uint64_t kSpacing = 400;
+
+class BoundaryWrites {
+ public:
+  explicit BoundaryWrites(Harness& harness) : h(harness), bench(harness), stats(harness, bench, kGapsStatsBase) {
+    h.source.set_rate(SourceRate::full);
+    h.source.sos_gate = [this](Harness& harness) { return sos_now(harness); };
+    bench.on_boundary = [this](uint64_t) {
+      if (feeding_) push_next();
+    };
+    watch_index_ = h.monitors.size();
+    h.monitors.push_back([this](Harness& harness) {
+      Vqh_top& top = harness.top();
+      if (top.s_axil_awvalid && top.s_axil_awready) aw_ = harness.cycle();
+      if (top.s_axil_wvalid && top.s_axil_wready) w_ = harness.cycle();
+      if (top.s_axil_bvalid && !last_bvalid_) bvalid_ = harness.cycle();
+      last_bvalid_ = top.s_axil_bvalid;
+    });
+  }
+  ~BoundaryWrites() {
+    h.source.sos_gate = nullptr;
+    bench.on_boundary = nullptr;
+    h.monitors[watch_index_] = [](Harness&) {};
+  }
+
+  Harness& h;
+  CovBench bench;
+  StatsBench stats;
+  std::set<uint64_t> whole;   // spectra sent whole, by boundary index
+
+  void start() {
+    feeding_ = true;
+    push_next();
+  }
+
+  // the spectrum in progress is the last
+  void stop() { feeding_ = false; }
+
+  // returns in the gap after boundary count - 1
+  void reach(uint64_t count) {
+    const uint64_t ahead = count - std::min(count, bench.boundaries());
+    if (!bench.wait_boundaries(count, (ahead + 1) * 4 * kSpacing)) fail("stream stalled before boundary " + num(count - 1));
+    if (bench.boundaries() != count) fail("boundary " + num(count) + " came before the test reached it");
+    h.step(16);
+  }
+
+  // A write whose later half is taken in cycle T takes effect in T + 3. This one takes effect `offset` cycles
+  // after the cycle in which the next boundary's sos beat is accepted. The models take it ahead of that
+  // boundary when the interface document has it in force there, and after it otherwise.
+  void write_at(uint32_t address, uint32_t data, int offset, bool in_force,
+                std::function<void(qh_model::CovModel&)> action, std::function<void()> beam = nullptr) {
+    const uint64_t index = bench.boundaries();
+    if (whole.count(index - 1)) fail("write planned after a whole spectrum");
+    const uint64_t sos = bench.boundary_cycle(index - 1) + kSpacing;
+    const uint64_t start = uint64_t(int64_t(sos) + offset - 3);
+    if (h.cycle() + 2 > start || h.axil.write_busy()) fail("write for boundary " + num(index) + " planned too late");
+    sos_at_[index] = sos;
+    h.step(start - h.cycle());
+
+    h.axil.start_write(address, data, WriteOrder::together);
+    if (in_force) take(action, beam);
+    if (!h.wait([&] { return !h.axil.write_busy(); }, 40)) fail("write of " + hex(address) + " not answered");
+    const uint64_t response = start + (address == QH_TABLE_WRITE ? 6 : 4);
+    if (aw_ != start || w_ != start || bvalid_ != response)
+      fail("write of " + hex(address) + " planned at cycle " + num(start) + " taken at " + num(aw_) + " and " + num(w_) +
+           ", answered at " + num(bvalid_));
+    if (h.axil.last_write_resp() != AxiResp::okay) fail("write of " + hex(address) + " not OKAY");
+
+    if (!bench.wait_boundaries(index + 1, 2 * kSpacing)) fail("boundary " + num(index) + " missing");
+    if (bench.boundary_cycle(index) != sos) fail("boundary " + num(index) + " not on its planned cycle");
+    if (!in_force) take(action, beam);
+    h.log("write of " + hex(address) + " = " + hex(data) + " taking effect at boundary " + num(index) + " " +
+          (offset < 0 ? "" : "+") + std::to_string(offset) + ", in force from boundary " +
+          num(in_force ? index : index + 1));
+  }
+
+ private:
+  bool sos_now(Harness& harness) {
+    auto planned = sos_at_.find(bench.boundaries());
+    if (planned == sos_at_.end()) return harness.cycle() >= harness.source.last_accept_cycle() + kSpacing;
+    if (harness.cycle() > planned->second) fail("boundary " + num(planned->first) + " missed its planned cycle");
+    return harness.cycle() == planned->second;
+  }
+
+  void push_next() {
+    std::vector<InBeat> beats = spectrum_beats(Spectrum{});
+    if (!whole.count(pushed_)) beats.resize(kBeatsPerChannel);
+    h.source.push(beats);
+    ++pushed_;
+  }
+
+  void take(const std::function<void(qh_model::CovModel&)>& action, const std::function<void()>& beam) {
+    bench.host_event(action);
+    if (beam) beam();
+  }
+
+  bool feeding_ = false;
+  uint64_t pushed_ = 0;
+  std::map<uint64_t, uint64_t> sos_at_;
+  size_t watch_index_ = 0;
+  uint64_t aw_ = 0, w_ = 0, bvalid_ = 0;
+  bool last_bvalid_ = false;
+};
+
+}  // namespace
+
+// N_INT, CONTROL.ENABLE, TABLE_COMMIT and TABLE_WRITE written to take effect one cycle before, in and one
+// cycle after the cycle of a boundary's sos beat, each against the covariance model at every boundary
+QH_TEST(regs_write_at_boundary, 300000) {
+  using qh_model::CovModel;
+  BoundaryWrites run(h);
+  CovBench& bench = run.bench;
+  const CovModel& model = bench.model;
+  run.stats.program_base();
+  run.stats.write_period(1);
+  run.start();
+  const int offsets[] = {-1, 0, 1};
+
+  // Set while stopped, then cleared at the boundary of slot 1's first start mark, 32 spectra after the
+  // restart. The spectrum after the clear is whole, so that its hand-over carries the pending start marks
+  // before the next restart.
+  for (int n = 0; n < 3; ++n) {
+    const int set = offsets[n], clear = offsets[(n + 1) % 3];
+    run.reach(bench.boundaries() + 1);
+    run.write_at(QH_CONTROL, QH_CONTROL_ENABLE_MASK, set, set <= 0, [](CovModel& m) { m.write_enable(true); });
+    if (model.running() != (set <= 0)) fail("model: CONTROL.ENABLE set at boundary offset " + num(set));
+    const uint64_t restart = bench.boundaries() - (set <= 0 ? 1 : 0);
+    run.whole.insert(restart + 32);
+    run.reach(restart + 32);
+    run.write_at(QH_CONTROL, 0, clear, clear <= 0, [](CovModel& m) { m.write_enable(false); });
+    if (bool(model.pending_start() & 2) == (clear <= 0))
+      fail("model: CONTROL.ENABLE cleared at boundary offset " + num(clear));
+  }
+
+  // a new N_INT while the schedule runs
+  run.reach(bench.boundaries() + 2);
+  bench.enable(true);
+  const unsigned nints[] = {1056, 1024, 2048};
+  for (int n = 0; n < 3; ++n) {
+    run.reach(bench.boundaries() + 3);
+    const unsigned nint = nints[n];
+    run.write_at(QH_N_INT, nint, offsets[n], offsets[n] <= 0, [nint](CovModel& m) { m.write_nint(nint); });
+    if ((model.spectrum_number() == 0) != (offsets[n] <= 0))
+      fail("model: N_INT written at boundary offset " + num(offsets[n]));
+  }
+
+  // a commit of a changed shadow, with slot 0's window open
+  const std::vector<std::pair<unsigned, unsigned>> moves = {{40, 0}, {41, 0}, {42, 3}};
+  for (int n = 0; n < 3; ++n) {
+    run.reach(bench.boundaries() + 2);
+    if (n > 0) bench.unmap(moves[n - 1].first);
+    bench.map(moves[n].first, moves[n].second);
+    run.write_at(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK, offsets[n], offsets[n] < 0,
+                 [](CovModel& m) { m.commit_shadow(); }, [&h] { h.model.slot_commit(); });
+    const auto [channel, slot] = moves[n];
+    if ((model.channel_of_slot(int(slot)) == int(channel)) != (offsets[n] < 0))
+      fail("model: TABLE_COMMIT at boundary offset " + num(offsets[n]));
+  }
+
+  // a shadow write beside a commit already pending
+  for (int n = 0; n < 3; ++n) {
+    run.reach(bench.boundaries() + 2);
+    bench.commit_table();
+    const unsigned channel = 50 + unsigned(n), slot = 8 + unsigned(n);
+    run.write_at(QH_TABLE_WRITE, map_entry(channel, slot), offsets[n], offsets[n] < 0,
+                 [channel, slot](CovModel& m) { m.write_shadow(int(channel), int(slot)); },
+                 [&h, channel, slot] { h.model.slot_write(channel, slot); });
+    if ((model.channel_of_slot(int(slot)) == int(channel)) != (offsets[n] < 0))
+      fail("model: TABLE_WRITE at boundary offset " + num(offsets[n]));
+  }
+  run.reach(bench.boundaries() + 1);
+  bench.commit_table();
+  run.reach(bench.boundaries() + 2);
+
+  run.stop();
+  bench.finish(2000);
+  const StatsCheck summary = run.stats.check(true);
+  if (summary.records + 2 < bench.boundaries()) fail("only " + num(summary.records) + " statistics records checked");
+  bench.check_outcome_counters();
+  run.stats.check_counter_reads();
+}
+
 // EXPORT_PERIOD 2 exports every second close of each enabled slot, whatever its outcome
 QH_TEST(export_period_two, 800000) {
   constexpr unsigned kLastTwice = 7;
