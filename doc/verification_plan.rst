@@ -223,9 +223,11 @@ g++ alone. It checks the stagger for N_int of 1024 and 1056, random aborts and
 overruns, aborts and overruns on a slot's start and close spectra, every other
 spectrum lost, remaps, unmapped slots, the clip and stale rules and an N_int
 restart, each window against a direct sum over the spectra it captured. The
-windows the restart drops must add no outcome and no failure count. Given
-the repository root and a folder, it also compares one window with the sums
-numpy computes from the generator's own file.
+windows the restart drops must add no outcome and no failure count, and the
+restart must clear a start mark that no half carried, because its spectrum and
+the first spectra after the restart were aborted. Given the repository root and
+a folder, it also compares one window with the sums numpy computes from the
+generator's own file.
 
 Scenarios and reference projector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -801,13 +803,25 @@ does not fall) and by no later one.
        model's ``SPECTRUM`` and slot fields (marks, ``WINDOW_OPEN``, ``SHORT``,
        ``MAPPED``, ``CHANNEL``, ``GEN``). The counters are read against the
        model at the end. Spectra are cut after channel 0 and each sos waits 400
-       cycles after the beat before it. The spectrum after each clear is whole,
-       so its hand-over carries the pending start marks before the next
-       restart.
+       cycles after the beat before it. No half is handed over, so the clear
+       that takes effect one cycle after its boundary leaves slot 1's start
+       mark pending, and the next restart must clear it.
+   * - schedule_restart_after_start
+     - ``CONTROL.ENABLE`` restarts the schedule at boundary 4, which sets slot
+       0's start mark, and an ``N_INT`` write of 1056 restarts it again at
+       boundary 5, where the half carrying that mark is handed over. Slot 0
+       is mapped and exported, and every spectrum is whole. The model must
+       close slot 0's first window of the new schedule over spectra 0 to 1055
+       with 1,056 snapshots, as the specification opens it (section Snapshots
+       and windows), the export record must match the model's, and the
+       statistics records up to boundary 19 must match its marks.
+       Records stop before the close, so that none is on the bus when the
+       export is due. The test is a known failure (known issues document).
 
 The three collision tests above, the four tests from
-host_write_behind_response to reset_clears_table and regs_write_at_boundary
-are in ``dv/tb/tests_host_gaps.cpp``, together with weight_ignored_bits,
+host_write_behind_response to reset_clears_table, regs_write_at_boundary and
+schedule_restart_after_start are in ``dv/tb/tests_host_gaps.cpp``, together
+with weight_ignored_bits,
 export_period_two, solver_params_sampled, stale_revert_projected,
 stats_aw_timeout_zero, stats_period_rewrite_same and schedule_stop_restart.
 

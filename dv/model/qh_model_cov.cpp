@@ -158,8 +158,12 @@ void CovModel::count_failure(int slot) {
 }
 
 void CovModel::restart_schedule() {
-  // open windows are dropped with no close and no outcome, so neither a counter nor a failure count moves
-  for (int slot = 0; slot < kCovSlots; ++slot) slots_[slot].schedule_open = false;
+  // open windows are dropped with their pending start marks and with no close or outcome, so neither a
+  // counter nor a failure count moves
+  for (int slot = 0; slot < kCovSlots; ++slot) {
+    if (slots_[slot].schedule_open) pending_start_ &= ~(1u << slot);
+    slots_[slot].schedule_open = false;
+  }
   nint_ = nint_written_;
   schedule_spectrum_ = 0;
   running_ = true;

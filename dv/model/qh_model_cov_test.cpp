@@ -271,6 +271,21 @@ void test_restart() {
     CHECK(bench.closes[k].snapshots == 2048, "close %zu snapshots %u", k, bench.closes[k].snapshots);
   }
   bench.check_sums("restart");
+
+  // slot 1's start mark is set in an aborted spectrum, and the first spectra after the restart are aborted
+  // too, so no half carries the mark before or after the restart clears it
+  Bench lost(32);
+  lost.model.write_nint(1024);
+  lost.model.write_enable(true);
+  lost.map_slots(32);
+  for (unsigned n = 0; n < 32; ++n) lost.spectrum(Fate::captured);
+  lost.spectrum(Fate::aborted);
+  CHECK(lost.model.pending_start() >> 1 & 1, "slot 1 start mark not pending before the restart");
+  lost.model.write_nint(2048);
+  for (unsigned n = 0; n < 64; ++n) {
+    lost.spectrum(n < 4 ? Fate::aborted : Fate::captured);
+    CHECK(!(lost.model.pending_start() >> 1 & 1), "slot 1 start mark pending in spectrum %u after the restart", n);
+  }
 }
 
 void test_record() {

@@ -658,8 +658,8 @@ QH_TEST(schedule_stop_restart, 250000) {
 
 namespace {
 
-// Spectra are cut after channel 0 unless listed whole, and each sos waits kSpacing cycles after the beat
-// before it, so the statistics record of every boundary is written before the next one.
+// Spectra are cut after channel 0, and each sos waits kSpacing cycles after the beat before it, so the
+// statistics record of every boundary is written before the next one.
 constexpr uint64_t kSpacing = 400;
 
 class BoundaryWrites {
@@ -688,7 +688,6 @@ class BoundaryWrites {
   Harness& h;
   CovBench bench;
   StatsBench stats;
-  std::set<uint64_t> whole;   // spectra sent whole, by boundary index
 
   void start() {
     feeding_ = true;
@@ -712,7 +711,6 @@ class BoundaryWrites {
   void write_at(uint32_t address, uint32_t data, int offset, bool in_force,
                 std::function<void(qh_model::CovModel&)> action, std::function<void()> beam = nullptr) {
     const uint64_t index = bench.boundaries();
-    if (whole.count(index - 1)) fail("write planned after a whole spectrum");
     const uint64_t sos = bench.boundary_cycle(index - 1) + kSpacing;
     const uint64_t start = uint64_t(int64_t(sos) + offset - 3);
     if (h.cycle() + 2 > start || h.axil.write_busy()) fail("write for boundary " + num(index) + " planned too late");
@@ -746,9 +744,8 @@ class BoundaryWrites {
 
   void push_next() {
     std::vector<InBeat> beats = spectrum_beats(Spectrum{});
-    if (!whole.count(pushed_)) beats.resize(kBeatsPerChannel);
+    beats.resize(kBeatsPerChannel);
     h.source.push(beats);
-    ++pushed_;
   }
 
   void take(const std::function<void(qh_model::CovModel&)>& action, const std::function<void()>& beam) {
@@ -757,7 +754,6 @@ class BoundaryWrites {
   }
 
   bool feeding_ = false;
-  uint64_t pushed_ = 0;
   std::map<uint64_t, uint64_t> sos_at_;
   size_t watch_index_ = 0;
   uint64_t aw_ = 0, w_ = 0, bvalid_ = 0;
@@ -779,15 +775,14 @@ QH_TEST(regs_write_at_boundary, 300000) {
   const int offsets[] = {-1, 0, 1};
 
   // Set while stopped, then cleared at the boundary of slot 1's first start mark, 32 spectra after the
-  // restart. The spectrum after the clear is whole, so that its hand-over carries the pending start marks
-  // before the next restart.
+  // restart. No half is handed over, so a clear that comes after that boundary leaves slot 1's start mark
+  // pending until the next restart clears it.
   for (int n = 0; n < 3; ++n) {
     const int set = offsets[n], clear = offsets[(n + 1) % 3];
     run.reach(bench.boundaries() + 1);
     run.write_at(QH_CONTROL, QH_CONTROL_ENABLE_MASK, set, set <= 0, [](CovModel& m) { m.write_enable(true); });
     if (model.running() != (set <= 0)) fail("model: CONTROL.ENABLE set at boundary offset " + num(set));
     const uint64_t restart = bench.boundaries() - (set <= 0 ? 1 : 0);
-    run.whole.insert(restart + 32);
     run.reach(restart + 32);
     run.write_at(QH_CONTROL, 0, clear, clear <= 0, [](CovModel& m) { m.write_enable(false); });
     if (bool(model.pending_start() & 2) == (clear <= 0))
@@ -840,6 +835,47 @@ QH_TEST(regs_write_at_boundary, 300000) {
   if (summary.records + 2 < bench.boundaries()) fail("only " + num(summary.records) + " statistics records checked");
   bench.check_outcome_counters();
   run.stats.check_counter_reads();
+}
+
+// an N_INT change restarts the schedule at the boundary after slot 0's start, and slot 0's first window of
+// the new schedule must still cover spectra 0 to N_int - 1
+QH_TEST(schedule_restart_after_start, 1500000) {
+  constexpr uint64_t kEnable = 4, kNint = 1056, kSpectra = kEnable + 1 + kNint + 14;
+  CovBench bench(h);
+  StatsBench stats(h, bench, kGapsStatsBase);
+  stats.program_base();
+  plain_stream(h, bench);
+  bench.map(5, 0);
+  bench.commit_table();
+  bench.export_setup(kGapsExportBase, 0x1u, 1);
+  stats.write_period(1);
+  bench.start(SourceRate::full, kSpectra);
+  auto at = [&](uint64_t boundary) {
+    const uint64_t ahead = boundary - std::min(boundary, bench.boundaries());
+    if (!bench.wait_boundaries(boundary, 1200 * ahead + 20000)) fail("stream stalled before boundary " + num(boundary));
+    h.step(200);
+  };
+
+  // enable restarts at boundary kEnable, the N_INT write at the next one
+  at(kEnable);
+  bench.enable(true);
+  at(kEnable + 1);
+  bench.write_nint(kNint);
+
+  // Statistics records stop before the close, because a record on the bus at the close would skip its export.
+  at(kEnable + 16);
+  stats.write_period(0);
+  bench.finish(6000);
+
+  if (bench.closes.size() != 1) fail("the model saw " + num(bench.closes.size()) + " closes, expected 1");
+  const qh_model::Close& close = bench.closes.front();
+  if (close.slot != 0 || close.window_first != 0 || close.snapshots != kNint)
+    fail("model close " + qh_model::describe(close) + ", expected slot 0 window 0.." + num(kNint - 1));
+  const RecordSummary records = bench.check_records(true);
+  if (records.complete != 1) fail(num(records.complete) + " complete export records, expected 1");
+  const StatsCheck summary = stats.check(true);
+  if (summary.records < 16) fail("only " + num(summary.records) + " statistics records checked");
+  bench.check_outcome_counters();
 }
 
 // EXPORT_PERIOD 2 exports every second close of each enabled slot, whatever its outcome
