@@ -170,7 +170,10 @@ register ``QH_<name>`` and every field narrower than 32 bits
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` are named ``QH_IRQ_<field>``, and the
 register arrays are given as functions of the index (``QH_CLIP_COUNT(input)``,
 ``QH_SLOT_STATUS(slot)``, ``QH_SLOT_RESULT(slot)``). Bits not listed read as
-zero and are ignored on write.
+zero and are ignored on write. The header also gives the beat numbers and
+64-bit field masks of the covariance export record (``QH_EXPORT_``, with
+``QH_EXPORT_RECORD_OFFSET(slot)`` as the byte offset from ``EXPORT_BASE``) and
+of the statistics record (``QH_STATS_``).
 
 Access types are RW (read and write), RO (read only, a write returns SLVERR),
 W1C (write one to clear), WC (a write of any value clears) and WO (writes have
@@ -595,9 +598,16 @@ requests                                     outcome
 ============================================ ====================================================
 counter event and a write that clears it     the counter reads 1 afterwards
 interrupt event and a write of one to clear  the status bit stays set
-table write and the boundary that applies    the write lands in the shadow after the copy, so it
-a committed shadow                           waits for the next commit
-table commit in the cycle of an sos          the commit applies at the next sos
+write of ``N_INT`` or ``CONTROL`` that       the boundary sees the new value, so a restart or a
+takes effect in the cycle in which a         stop applies there. A write that takes effect one
+boundary's sos beat is accepted              cycle later is seen from the next boundary
+``TABLE_COMMIT`` or ``TABLE_WRITE`` that     the boundary does not see it. The commit applies at
+takes effect in the cycle in which a         the next boundary, and the entry waits in the shadow
+boundary's sos beat is accepted              for a later commit. A write that takes effect one
+                                             cycle earlier is seen at this boundary
+commit that the solver requests in the       the commit waits for the next boundary. One
+cycle after a boundary's sos beat is         requested earlier applies at this boundary
+accepted, or later
 AXI4-Lite read and write of one register     either order, the read returns the old or new value
 host memory-window read and any other user   the other user wins, and the host read waits for a
 of that RAM (BF weight read, projector,      free cycle

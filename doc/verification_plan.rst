@@ -562,9 +562,10 @@ Assumptions
 * A close takes ``EXPORT_ENABLE`` and ``EXPORT_PERIOD`` no later than its
   outcome is counted.
 * The projector writes the idle bank's shift word no later than the cycle
-  before its commit request, which the ports do not show otherwise. The
-  interface document does not say whether a request in the cycle of a
-  boundary takes effect at that boundary, so either is accepted.
+  before its commit request, which the ports do not show otherwise. A request
+  in the cycle after a boundary's sos beat is accepted waits for the next
+  boundary, but the request cycle is not seen at the ports, so where the
+  bounds on it hold a boundary, that boundary and the next are both accepted.
 * The cycle in which a close is carried out is not seen at the ports. The
   sweeps of export_period_restart check that a write reaches a close when it
   takes effect up to one cycle, which lies between the hand-over boundary and

@@ -13,6 +13,11 @@ namespace qh {
 
 namespace fs = std::filesystem;
 
+// export layout of the register header
+static_assert(QH_EXPORT_RECORD_BEATS == qh_model::kRecordBeats && QH_EXPORT_RECORD_BYTES == 8 * qh_model::kRecordBeats);
+static_assert(QH_EXPORT_RECORD_STRIDE == qh_model::kRecordStride && QH_EXPORT_ENTRIES == qh_model::kTriEntries);
+static_assert(QH_EXPORT_BEAT_ENTRY(0) == 1 && QH_EXPORT_BEAT_STATUS == qh_model::kRecordBeats - 1);
+
 // scripts are found from the repository root, which is the working folder or above it
 static fs::path repository_root() {
   if (const char* root = std::getenv("QH_ROOT")) return root;
