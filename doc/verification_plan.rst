@@ -261,9 +261,10 @@ other spectrum lost, remaps, unmapped slots, the clip and stale rules, the
 failure count through a solve, an overrun during it, a remap, a discarded and
 an applied commit and saturation, and an N_int restart, each window against a
 direct sum over the spectra it captured. The windows the restart drops must add
-no outcome and no failure count. Given the repository root and a folder, it
-also compares one window with the sums numpy computes from the generator's own
-file.
+no outcome and no failure count, and the restart must clear a start mark that
+no half carried, because its spectrum and the first spectra after the restart
+were aborted. Given the repository root and a folder, it also compares one
+window with the sums numpy computes from the generator's own file.
 
 Scenarios and reference projector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,9 +615,10 @@ Assumptions
 * A close takes ``EXPORT_ENABLE`` and ``EXPORT_PERIOD`` no later than its
   outcome is counted.
 * The projector writes the idle bank's shift word no later than the cycle
-  before its commit request, which the ports do not show otherwise. The
-  interface document does not say whether a request in the cycle of a
-  boundary takes effect at that boundary, so either is accepted.
+  before its commit request, which the ports do not show otherwise. A request
+  in the cycle after a boundary's sos beat is accepted waits for the next
+  boundary, but the request cycle is not seen at the ports, so where the
+  bounds on it hold a boundary, that boundary and the next are both accepted.
 * The cycle in which a close is carried out is not seen at the ports. The
   sweeps of export_period_restart check that a write reaches a close when it
   takes effect up to one cycle, which lies between the hand-over boundary and
@@ -876,10 +878,41 @@ does not fall) and by no later one.
        and remaps slots 6, 7 and 12 only, ``PENDING`` falls, and a later
        write without a commit stays in the shadow over two boundaries until
        its own commit.
+   * - regs_write_at_boundary
+     - Writes placed to take effect one cycle before, in and one cycle after
+       the cycle in which a boundary's sos beat is accepted, three of each
+       kind. ``CONTROL.ENABLE`` is set while the schedule is stopped and
+       cleared at the boundary that sets slot 1's first start mark, 32 spectra
+       after the restart. ``N_INT`` is changed while the schedule runs.
+       ``TABLE_COMMIT`` applies a changed shadow with slot 0's window open, and
+       ``TABLE_WRITE`` maps a channel while a commit is pending. Each write has
+       AW and W in one cycle, and its handshake and ``s_axil_bvalid`` cycles
+       must be those the interface document gives, with the sos beat held to
+       its planned cycle. The covariance model takes each write before or after
+       that boundary as the interface document gives it (section Where requests
+       meet), and the statistics record of every boundary must match the
+       model's ``SPECTRUM`` and slot fields (marks, ``WINDOW_OPEN``, ``SHORT``,
+       ``MAPPED``, ``CHANNEL``, ``GEN``). The counters are read against the
+       model at the end. Spectra are cut after channel 0 and each sos waits 400
+       cycles after the beat before it. No half is handed over, so the clear
+       that takes effect one cycle after its boundary leaves slot 1's start
+       mark pending, and the next restart must clear it.
+   * - schedule_restart_after_start
+     - ``CONTROL.ENABLE`` restarts the schedule at boundary 4, which sets slot
+       0's start mark, and an ``N_INT`` write of 1056 restarts it again at
+       boundary 5, where the half carrying that mark is handed over. Slot 0
+       is mapped and exported, and every spectrum is whole. The model must
+       close slot 0's first window of the new schedule over spectra 0 to 1055
+       with 1,056 snapshots, as the specification opens it (section Snapshots
+       and windows), the export record must match the model's, and the
+       statistics records up to boundary 19 must match its marks.
+       Records stop before the close, so that none is on the bus when the
+       export is due. The test is a known failure (known issues document).
 
-The three collision tests above and the four tests from
-host_write_behind_response to reset_clears_table are in
-``dv/tb/tests_host_gaps.cpp``, together with weight_ignored_bits,
+The three collision tests above, the four tests from
+host_write_behind_response to reset_clears_table, regs_write_at_boundary and
+schedule_restart_after_start are in ``dv/tb/tests_host_gaps.cpp``, together
+with weight_ignored_bits,
 export_period_two, solver_params_sampled, stale_revert_projected,
 stats_aw_timeout_zero, stats_period_rewrite_same and schedule_stop_restart.
 
