@@ -16,7 +16,8 @@ module qh_proj
   localparam int unsigned MagWidth = 5;
   localparam int unsigned CoefWidth = 24;
   localparam int unsigned CoefShiftWidth = 3;
-  localparam int unsigned ShiftSumWidth = 6;
+  // s + 19 - m runs from -4 to 33
+  localparam int unsigned ShiftSumWidth = 7;
   localparam int unsigned WideFrac = 8;
   localparam int unsigned XmqShiftBase = 16;
 

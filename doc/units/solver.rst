@@ -404,12 +404,14 @@ vectors plus unit noise), scales it to the accumulator range, quantizes it as
 eigenvectors of that triangle with a Jacobi eigensolver. The cases cover one
 to four interferers at 10 to 40 dB INR, random directions, two nearly
 co-directional interferers, a source on one input, noise only, an all-zero
-matrix, d = 1 and 3, full-scale and small quiescent weights, clamped shifts, a
-warm start, an unloaded channel, a remap and a reset during a solve, and host
-reads of the warm-start store. Each projected commit must give interferer
-power at least 40 dB below quiescent over the eight beams, look-direction gain
-within 0.5 dB of the reference, ||Q^H w'|| < 2^-10 ||w|| and the reference
-rank. Cases with a clamped shift check the requantization rule only.
+matrix, d = 1 and 3, full-scale and small quiescent weights, clamped shifts
+(among them beams on one input at shift 15 whose projection leaves a residue of
+one or two bits), a warm start, an unloaded channel, a remap and a reset during
+a solve, and host reads of the warm-start store. Each projected commit must
+give interferer power at least 40 dB below quiescent over the eight beams,
+look-direction gain within 0.5 dB of the reference, ||Q^H w'|| < 2^-10 ||w||
+and the reference rank. Cases with a clamped shift check the requantization
+rule only.
 
 The test is built from ``dv/unit/solver/files.f`` and run by
 ``make build/unit/solver/passed``.

@@ -49,10 +49,14 @@ struct Scenario {
   int reset;  // reset the block while the solve runs, then solve again at once
   int random_sources;  // this many sources at random directions and powers instead of the list
   int exact = 0;  // noise-free triangle of exact rank, built from the powers without snapshots
+  int beam_element = -1;  // when >= 0, beam b weights only this input, with kElementWeights[b]
 };
 
 // a shift clamped at 0 saturates and one clamped at 15 keeps too few bits, so those cases check the rule only
 bool clamped(const Scenario& sc) { return sc.shift == 0 || sc.shift == 15; }
+
+// weights of the one-input beams, spread so that some projections leave a residue of one or two bits
+const int kElementWeights[8] = {1, 3, 17, 100, 555, 1024, 1500, 2047};
 
 const Source kNear{0.02, 0.58, 30.0, -1};
 const Source kPair{0.04, 0.595, 24.0, -1};
@@ -82,6 +86,7 @@ const std::vector<Scenario> kScenarios = {
     {"reset_in_flight", {kNear, kPair}, false, 2047, 8, 4, 8, 0, 18, 1, 28, 2, 0, 1, 0},
     {"exact_rank2_warm", {{0.5, 0.5, 40.0, -1}, {-0.5, 0.0, 20.0, -1}}, false, 2047, 8, 4, 8, 16, 6, 1, 29, 2, 0,
      0, 0, 1},
+    {"clamp_high_residue", {{0.0, 0.0, 30.0, 5}}, false, 0, 15, 4, 8, 0, 19, 1, 30, 1, 0, 0, 0, 1, 5},
 };
 
 struct State {
@@ -349,8 +354,15 @@ void tb_make_case(int id) {
   }
   eigenspace(h, sc.expect_rank, state.subspace, state.eigenvalues);
 
-  // quiescent beams towards the look directions
+  // quiescent beams towards the look directions, or on one input
   for (int b = 0; b < kBeams; b++) {
+    if (sc.beam_element >= 0) {
+      for (int e = 0; e < kInputs; e++) {
+        state.weight_re[b][e] = e == sc.beam_element ? kElementWeights[b] : 0;
+        state.weight_im[b][e] = 0;
+      }
+      continue;
+    }
     cvec a = steering(kLooks[b][0], kLooks[b][1]);
     for (int e = 0; e < kInputs; e++) {
       state.weight_re[b][e] = std::max(-2048, std::min(2047, static_cast<int>(std::lround(sc.weight_scale * a[e].real()))));
