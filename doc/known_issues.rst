@@ -159,6 +159,14 @@ Weaknesses
        beyond the rank do not enter the projection, and the gap is the 12-bit
        rounding of the weights, because the same projector rounded by the
        same rule gives -52.3 dB.
+   * - Write side busy after the last response
+     - ``qh_dma_export`` stays busy for the cycle after the response to a
+       record's last burst, in which it raises ``export_done`` or
+       ``stats_done``. A covariance export or statistics record that comes due
+       in that cycle is skipped and counted, while the interface document,
+       section Host memory, has the record done when that response arrives.
+       This was found by reading the RTL. No test places a due close or a
+       boundary in that cycle.
    * - Statistics collision in one cycle
      - A statistics record and a covariance export that come due in one cycle
        cannot be told apart at the ports from a statistics record that comes
