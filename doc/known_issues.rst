@@ -107,10 +107,10 @@ Checks not run or not in CI
        not run again. ``mvu_file`` (44,432 cells), ``qh_proj`` and
        ``qh_ingest`` are past the 40,000-cell line and are planned whole.
    * - ``make ci`` run time
-     - ``.ci/run`` from a clean clone took 91 minutes on two cores, on the
-       tree before the LTO build and the cut covariance tests, and its first
-       16 minutes shared the two cores with another run. On eight idle cores
-       it took 16 minutes, which meets the aim of about 30.
+     - ``.ci/run`` from a clean clone took 46 minutes on two cores and 16
+       minutes on eight idle cores, which meets both aims. The two runs were
+       of earlier trees than the present one, which has about 20 more
+       top-level runs.
    * - ``make synth`` run time
      - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
        the units kept as modules, and 83 minutes on the present RTL on a

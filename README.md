@@ -97,7 +97,7 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | line and branch coverage of the RTL | 90% | 98.4% and 96.4% | `make coverage` |
 | cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make coverage` |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make ci` (its `mutants-ci` stage, which runs all 30 rows) |
-| `make ci` from a clean clone with an empty HOME, two cores (`taskset`, `nproc` 2) | under 100 minutes (CI stops at 120) | 91 minutes, 158 minutes of CPU, before the LTO build and the cut covariance tests, with the first 16 minutes shared with another run | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 46 minutes (45 min 40 s), 90 minutes of CPU, with the other six cores running layout and builds | `.ci/run` |
 | `make ci` from a clean clone with an empty HOME, eight idle cores | about 30 minutes | 16 minutes (15 min 49 s), 117 minutes of CPU | `.ci/run` |
 
 Suppression is measured for every beam and every interferer on its own, from
