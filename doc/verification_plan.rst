@@ -876,6 +876,19 @@ does not fall) and by no later one.
        and remaps slots 6, 7 and 12 only, ``PENDING`` falls, and a later
        write without a commit stays in the shadow over two boundaries until
        its own commit.
+   * - regs_meet_stale_slots
+     - Slot 0 alone mapped under ``STALE_LIMIT`` 1, with only the three
+       spectra around each of its closes whole and the others cut after
+       channel 0. Slot 0 is moved between two channels inside every window, so
+       each close is short and a stale event of slot 0. The collision sweep
+       above is carried out on ``STALE_SLOTS`` bit 0 (arrival by a search over
+       read offsets, which the ``irq`` rise with ``STALE`` enabled must
+       match) and then on ``IRQ_STATUS.STALE``. The moves then stop, each
+       window of zero samples is solved, and the sweep is carried out on
+       ``IRQ_STATUS.SOLVE_DONE``. ``STALE_SLOTS`` never shows another slot,
+       and ``CNT_OUTCOME_SHORT``, ``CNT_STALE_EVENTS``,
+       ``CNT_OUTCOME_SOLVED`` and ``CNT_SOLVES_DONE`` equal the number of
+       closes of each kind.
 
 The three collision tests above and the four tests from
 host_write_behind_response to reset_clears_table are in
@@ -893,16 +906,10 @@ Where the documents leave a choice, these tests assume the following.
 * The upper 32 bits of the 64-bit word that carries a weight set's shift word
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
 
-The three tests from regs_meet_read_write on are in
+The four tests from regs_meet_read_write on are in
 ``dv/tb/tests_reg_meet.cpp``. Where the interface document gives no outcome,
-they assume the following.
-
-* A memory window read returns each word as it was before or after the write
-  that meets it, and a word never reads an older set after a newer one.
-* A second GO while a commit is pending joins that commit, and a write of
-  ``TABLE_COMMIT`` with GO clear neither requests nor cancels a commit.
-* A second channel on a slot is looked for in the shadow, so a slot freed in
-  the shadow can be mapped while the active table still holds it.
+they assume that a second channel on a slot is looked for in the shadow, so a
+slot freed in the shadow can be mapped while the active table still holds it.
 
 Statistics records and active bank
 ----------------------------------

@@ -2,6 +2,7 @@
 #include <functional>
 #include <map>
 #include <optional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -400,4 +401,222 @@ QH_TEST(regs_meet_table_pending, 700000) {
   table.pending(false, "after the last commit");
   table.check(channels, "after the last commit");
   findings.finish(h, "regs_meet_table_pending");
+}
+
+namespace {
+
+constexpr unsigned kStaleWindow = 1024;
+constexpr uint64_t kStaleSettle = 4096;
+
+// host port handshakes, the rise of the write response and the irq edges, by cycle
+struct StaleWatch {
+  uint64_t aw = 0, w = 0, ar = 0, bvalid = 0, irq_rise = 0, irq_falls = 0;
+  bool last_bvalid = false, last_irq = false;
+
+  void attach(Harness& h) {
+    h.monitors.push_back([this](Harness& harness) {
+      Vqh_top& top = harness.top();
+      if (top.s_axil_awvalid && top.s_axil_awready) aw = harness.cycle();
+      if (top.s_axil_wvalid && top.s_axil_wready) w = harness.cycle();
+      if (top.s_axil_arvalid && top.s_axil_arready) ar = harness.cycle();
+      if (top.s_axil_bvalid && !last_bvalid) bvalid = harness.cycle();
+      if (top.irq && !last_irq) irq_rise = harness.cycle();
+      if (!top.irq && last_irq) ++irq_falls;
+      last_bvalid = top.s_axil_bvalid;
+      last_irq = top.irq;
+    });
+  }
+};
+
+struct BitTarget {
+  std::string name;
+  uint32_t address;
+  uint32_t bit;
+  uint32_t irq_bit;   // the IRQ_STATUS bit that the same event sets
+};
+
+}  // namespace
+
+// A stale event, then a solve, of slot 0 in exactly the cycle that a write of one clears its STALE_SLOTS,
+// IRQ_STATUS.STALE or IRQ_STATUS.SOLVE_DONE bit. Only the spectra around slot 0's closes are whole, so every
+// close meets the same stream. Moving slot 0 to the other channel inside a window makes the window short, so
+// under STALE_LIMIT 1 its close is a stale event, and a window of zero samples left alone is solved.
+QH_TEST(regs_meet_stale_slots, 1500000) {
+  StaleWatch watch;
+  watch.attach(h);
+  Findings findings;
+  h.sink.check = false;
+
+  const uint64_t handshake = h.cycle();
+  h.axil.start_write(QH_STALE_LIMIT, 1, WriteOrder::together);
+  require(h.wait([&] { return !h.axil.write_busy(); }, 100), "write not answered");
+  require(watch.aw == handshake, "write not taken in its first cycle");
+  const uint64_t latency = watch.bvalid - watch.aw;
+  h.log("write response " + num(latency) + " cycles after its handshake");
+
+  // slot 0 on one of two channels that only the whole spectra carry
+  const unsigned first = 1 + unsigned(h.rng()() % 255);
+  const unsigned second = first % 255 + 1;
+  unsigned holder = first;
+  auto move_slot = [&](std::optional<unsigned> from, unsigned to) {
+    if (from) h.axil.write(QH_TABLE_WRITE, *from);
+    h.axil.write(QH_TABLE_WRITE, map_entry(to, 0));
+    h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+    findings.check(!(h.axil.read(QH_TABLE_STATUS) & QH_TABLE_STATUS_REJECT_MASK),
+                   "moving slot 0 to channel " + num(to) + " was rejected");
+    holder = to;
+  };
+  move_slot(std::nullopt, first);
+  h.axil.write(QH_CONTROL, QH_CONTROL_ENABLE_MASK);
+
+  // schedule spectrum n starts at boundary n, and slot 0 closes at spectra 1023, 2047 and so on
+  std::vector<uint64_t> boundaries;
+  h.source.on_accept = [&](const InBeat&, const IngestEvent& event) {
+    if (event.boundary) boundaries.push_back(h.cycle());
+  };
+  uint64_t pushed = 0;
+  h.source.set_rate(SourceRate::full);
+  h.source.set_feeder([&pushed](StreamSource& source) {
+    const uint64_t place = pushed % kStaleWindow;
+    const bool whole = pushed + 2 >= kStaleWindow && (place == 0 || place + 2 >= kStaleWindow);
+    std::vector<InBeat> beats = spectrum_beats(Spectrum{});
+    if (!whole) beats.resize(kBeatsPerChannel);
+    source.push(beats);
+    ++pushed;
+    return true;
+  });
+
+  bool moving = true, moved = true;
+  unsigned closes = 0, stale_closes = 0, solve_closes = 0;
+  require(h.wait([&] { return boundaries.size() >= 16; }, 2000), "stream did not start");
+  move_slot(holder, holder == first ? second : first);
+
+  // one close with actions placed around its anchor, the boundary that starts the window's last spectrum
+  auto run_close = [&](const std::function<void(Timeline&, uint64_t)>& plan, uint64_t tail) {
+    const uint64_t k = uint64_t(closes) * kStaleWindow + kStaleWindow - 1;
+    require(h.wait([&] { return boundaries.size() >= k; }, 8 * kStaleWindow * kBeatsPerChannel), "stream stalled");
+    const uint64_t anchor = boundaries.back() + kBeatsPerSpectrum;
+    require(boundaries.size() == k && h.cycle() + 450 < anchor, "close " + num(closes) + " planned too late");
+    Timeline timeline;
+    if (plan) plan(timeline, anchor);
+    timeline.run_to(h, anchor + std::max(kStaleSettle, tail));
+    require(h.wait([&] { return !h.axil.read_busy() && !h.axil.write_busy(); }, 2000), "host access not answered");
+    require(boundaries.size() > k && boundaries[k] == anchor, "boundary " + num(k) + " not at its planned cycle");
+    ++closes;
+    ++(moved ? stale_closes : solve_closes);
+    moved = false;
+    return anchor;
+  };
+  // the next window is made short by a move inside it
+  auto after_close = [&] {
+    if (!moving) return;
+    move_slot(holder, holder == first ? second : first);
+    moved = true;
+  };
+
+  // whether a read handshake at the offset includes the event, with the bit clear before the close
+  auto included_at = [&](const BitTarget& t, uint64_t offset, std::set<int64_t>& by_irq) {
+    h.axil.write(t.address, t.bit);
+    if (t.address != QH_IRQ_STATUS) h.axil.write(QH_IRQ_STATUS, t.irq_bit);
+    const uint64_t anchor = run_close(
+        [&](Timeline& timeline, uint64_t at) {
+          timeline.at(at + offset, [&h, &t] { h.axil.start_read(t.address); });
+        },
+        offset + 20);
+    require(watch.ar == anchor + offset, t.name + ": read not taken in its cycle");
+    const bool included = h.axil.last_read_data() & t.bit;
+    if (watch.irq_rise > anchor) by_irq.insert(int64_t(watch.irq_rise) - 2 - int64_t(anchor));
+    else findings.check(false, t.name + ": irq did not rise after close " + num(closes - 1));
+    after_close();
+    return included;
+  };
+
+  // reads around the arrival, which a search over read offsets finds unless it is given
+  auto arrival_of = [&](const BitTarget& t, std::optional<uint64_t> known) {
+    std::set<int64_t> by_irq;
+    uint64_t arrival = known.value_or(0);
+    if (!known) {
+      uint64_t low = 0, high = kStaleSettle - 40;
+      require(included_at(t, high, by_irq), t.name + ": event not seen within " + num(high) + " cycles");
+      while (high - low > 1) {
+        const uint64_t middle = (low + high) / 2;
+        if (included_at(t, middle, by_irq)) high = middle;
+        else low = middle;
+      }
+      arrival = high;
+    }
+    std::string pattern;
+    for (int d = -3; d <= 3; ++d) pattern += included_at(t, arrival + d, by_irq) ? '1' : '0';
+    findings.check(pattern == "0001111", t.name + ": reads around the arrival include the event as " + pattern);
+    std::string irq_text;
+    for (int64_t value : by_irq) irq_text += " " + std::to_string(value);
+    findings.check(by_irq.size() == 1 && *by_irq.begin() == int64_t(arrival),
+                   t.name + ": set applied" + irq_text + " cycles after the anchor by the irq pin, " + num(arrival) +
+                       " by reads");
+    h.log(t.name + ": event reaches it " + num(arrival) + " cycles after its anchor by reads," + irq_text +
+          " by the irq pin");
+    return arrival;
+  };
+
+  // clears carried out from three cycles before to three after the arrival, each with the bit set first
+  auto sweep = [&](const BitTarget& t, uint64_t arrival) {
+    std::string outcome;
+    for (int j = -3; j <= 3; ++j) {
+      const std::string label = t.name + " clear at event offset " + std::to_string(j);
+      if (!(h.axil.read(t.address) & t.bit)) {
+        run_close(nullptr, 0);
+        after_close();
+      }
+      findings.check(h.axil.read(t.address) & t.bit, label + ": bit not set by the close before");
+      const uint64_t falls = watch.irq_falls;
+      uint64_t carry = 0, start = 0;
+      run_close(
+          [&](Timeline& timeline, uint64_t at) {
+            carry = at + arrival + uint64_t(int64_t(j));
+            start = carry - (latency - 1);
+            timeline.at(start, [&h, &t] { h.axil.start_write(t.address, t.bit, WriteOrder::together); });
+          },
+          0);
+      require(watch.aw == start && watch.w == start, label + ": write not taken in its cycle");
+      require(watch.bvalid - 1 == carry, label + ": carried out away from its planned cycle");
+      findings.check(h.axil.last_write_resp() == AxiResp::okay, label + ": write not OKAY");
+      const uint32_t value = h.axil.read(t.address);
+      const bool kept = value & t.bit;
+      outcome += kept ? 'S' : 'c';
+      findings.check(kept == (j <= 0),
+                     label + ": reads " + hex(value) + ", the event must be kept exactly by clears up to its arrival");
+      if (t.address == QH_STALE_SLOTS) findings.check(!(value & ~t.bit), label + ": a slot other than 0 is stale");
+      if (t.address == QH_IRQ_STATUS && j == 0)
+        findings.check(watch.irq_falls == falls, label + ": irq fell although the bit stayed set");
+      after_close();
+    }
+    h.log(t.name + ": clears at -3..+3 leave " + outcome);
+  };
+
+  const BitTarget stale_slot{"STALE_SLOTS slot 0", QH_STALE_SLOTS, 1, QH_IRQ_STALE_MASK};
+  const BitTarget stale_irq{"IRQ_STATUS.STALE", QH_IRQ_STATUS, QH_IRQ_STALE_MASK, QH_IRQ_STALE_MASK};
+  const BitTarget solve_irq{"IRQ_STATUS.SOLVE_DONE", QH_IRQ_STATUS, QH_IRQ_SOLVE_DONE_MASK, QH_IRQ_SOLVE_DONE_MASK};
+
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_STALE_MASK);
+  const uint64_t stale_arrival = arrival_of(stale_slot, std::nullopt);
+  sweep(stale_slot, stale_arrival);
+  arrival_of(stale_irq, stale_arrival);
+  sweep(stale_irq, stale_arrival);
+
+  // one more stale close, after which the windows of zero samples are solved
+  moving = false;
+  run_close(nullptr, 0);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_SOLVE_DONE_MASK);
+  const uint64_t solve_arrival = arrival_of(solve_irq, std::nullopt);
+  sweep(solve_irq, solve_arrival);
+
+  // every close made exactly one event of its kind
+  expect_read(h, findings, QH_CNT_OUTCOME_SHORT, stale_closes, "CNT_OUTCOME_SHORT");
+  expect_read(h, findings, QH_CNT_STALE_EVENTS, stale_closes, "CNT_STALE_EVENTS");
+  expect_read(h, findings, QH_CNT_OUTCOME_SOLVED, solve_closes, "CNT_OUTCOME_SOLVED");
+  expect_read(h, findings, QH_CNT_SOLVES_DONE, solve_closes, "CNT_SOLVES_DONE");
+  h.log(num(stale_closes) + " stale closes, " + num(solve_closes) + " solved closes");
+
+  h.source.set_feeder(nullptr);
+  findings.finish(h, "regs_meet_stale_slots");
 }
