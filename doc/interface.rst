@@ -594,14 +594,22 @@ resource in the same cycle or while one is in progress.
 requests                                     outcome
 ============================================ ====================================================
 counter event and a write that clears it     the counter reads 1 afterwards
-interrupt event and a write of one to clear  the status bit stays set
+interrupt or stale event and a write of one  the bit stays set
+that clears its ``IRQ_STATUS`` or
+``STALE_SLOTS`` bit
 table write and the boundary that applies    the write lands in the shadow after the copy, so it
 a committed shadow                           waits for the next commit
 table commit in the cycle of an sos          the commit applies at the next sos
+second ``TABLE_COMMIT`` with GO set, or one  neither write has an effect, so the next boundary
+with GO clear, while a commit is pending     applies the shadow once, with every shadow write
+                                             accepted before it
 AXI4-Lite read and write of one register     either order, the read returns the old or new value
 host memory-window read and any other user   the other user wins, and the host read waits for a
-of that RAM (BF weight read, projector,      free cycle
-weight-load group, solver)
+of that RAM (BF weight read, projector,      free cycle, at most as long as the table below
+weight-load group, solver)                   gives. The read returns the word as it stands in
+                                             that cycle, which is the word before or after a
+                                             write by the design. Reads are served in order, so
+                                             a word never reads older after it has read newer.
 weight-load group and ingest inside the      the group waits until the channel's four beats have
 channel                                      passed, so each spectrum sees all old or all new
 weight-load group and the projector lock     the group waits until the projector's last quiescent
@@ -627,4 +635,28 @@ export reads and the next ACM pass           the pass waits up to 1,024 cycles f
                                              record is marked truncated
 ring enabled again while a load is under way software must wait for RING_BUSY low first
 ============================================ ====================================================
+
+A memory-window read that waits w cycles is answered with ``s_axil_rvalid``
+6 + w cycles after its address handshake. The longest wait depends on the
+window.
+
+================= ============ ==================================================
+window            longest wait users ahead of the host read
+================= ============ ==================================================
+quiescent weights 3 cycles     the BF weight read of the same beat row, one
+                               projector read and one weight-load group write
+projected weights 129 cycles   the BF weight read of 32 channels on projected
+                               weights in a row, then one projector write
+shift table       3 cycles     the BF shift read, the projector's lock read and
+                               one weight-load group write
+bank shift words  0            none
+warm-start Q      1 cycle      one solver read or write
+================= ============ ==================================================
+
+These waits hold for whole spectra at up to one beat a cycle. An early sos
+restarts the weight read at beat 0 of channel 0, so a run of cut spectra can
+hold a read off for as long as the run lasts. This happens to a read of
+projected weights when every channel that the cut spectra carry is on
+projected weights, and to a read of the shift table or of the quiescent
+weights of inputs 0 to 7 when an sos arrives in every cycle.
 

@@ -229,20 +229,12 @@ Weaknesses
        that an error on the masked burst of a timed-out record is counted.
        ``ring_descriptor_ignored_bits`` and ``ring_export_errors_apart`` check
        these three as assumptions, and the design meets them.
-   * - Register outcomes without a documented rule
-     - The interface document gives the outcome of an event meeting a write
-       of one for the ``IRQ_STATUS`` bits and ``TABLE_STATUS.REJECT``, but
-       not for a ``STALE_SLOTS`` bit set in the cycle that a write of one
-       clears it. It gives no outcome for a
-       second GO or a write of GO clear while a table commit is pending. For
-       a memory window read that meets a write of the same word by the
-       design, it gives the arbitration but not which data the read returns,
-       and it gives no bound on how long the read can wait. A user would
-       expect the ``STALE_SLOTS`` bit to stay set as an ``IRQ_STATUS`` bit
-       does, the shadow to be applied once and not cancelled, and the word
-       before or after the write, never an older one after a newer one.
-       ``regs_meet_table_pending`` and ``regs_meet_window_load`` check the
-       last two as assumptions, on the quiescent and shift windows during
-       weight loads only, and the design meets them. No test drives the
-       ``STALE_SLOTS`` case or reads the projected, bank shift or warm-start
-       windows while the solver writes them.
+   * - Memory-window reads held off by cut spectra
+     - The longest waits of a memory-window read that the interface document
+       gives (section Where requests meet) were found by reading the RTL and
+       hold for whole spectra only. A run of cut spectra can hold a read off
+       for as long as the run lasts, as that section describes, where a user
+       would expect a bounded wait. This was found by reasoning, and no test
+       drives it. No test measures the longest waits for whole spectra
+       either, or reads the projected, bank shift or warm-start windows while
+       the solver writes them.
