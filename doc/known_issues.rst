@@ -180,14 +180,16 @@ Weaknesses
        cut) reached that limit once. A heavily loaded CI machine can fail a
        long test this way.
    * - Copies of one spectrum after a drop
-     - When several identical expected spectra match a flagged spectrum, the
-       output check waits for later deliveries to tell them apart. If the
-       flagged copy is the last spectrum delivered, nothing settles it before
-       a reset, and a drain times out with its spectra outstanding. If a later
-       drop flag settles it, the earliest copy is taken, so the indices of the
-       dropped spectra can name a different copy than the one dropped. The
-       drop count is not affected. Both cases were found by reasoning and
-       reproduced by probe tests that are not in the test list.
+     - When two identical expected spectra can each be a flagged spectrum and
+       lead to the same later deliveries, no output tells them apart, and the
+       output check takes the later copy as delivered. If the design
+       admitted the earlier copy between two drops, the indices of the
+       dropped spectra name the other copy. The drop count is not affected.
+       A flagged spectrum still undecided at the end of a drain is settled
+       once no beat has been accepted for 256 cycles and the output FIFO is
+       empty. A beamformer latency above 256 cycles, which the specification
+       does not exclude, would settle it early and could fail a correct
+       output.
    * - Hit counts of forked runs
      - The solver tests that fork their first run write one coverage file
        from each process, so the merged hit counts of the points reached

@@ -75,11 +75,21 @@ Every delivered spectrum is matched against the next spectrum ingest accepted.
 
 * A spectrum without the drop flag must be the next one. A spectrum with the flag
   must be a later one, and every spectrum passed over is counted as dropped.
-* Copies of one spectrum can give a flagged spectrum several matches. A match is
-  kept while the spectra delivered after the flagged one follow it in order, and
-  the flagged spectrum is settled when one match is left. At the next drop flag
-  or a reset the earliest match left is taken. If a delivery fits none of them,
-  the earliest is taken and that delivery fails.
+* Copies of one spectrum can give a flagged spectrum several matches. Each match
+  is followed through the spectra delivered after the flagged one, flagged ones
+  included, as the set of expected spectra that the latest delivery can be. A
+  match that a later delivery does not fit is left out. The flagged spectrum is
+  settled when one match is left, or when the matches left can reach the same
+  expected spectra, because later deliveries cannot then tell them apart. The
+  latest of them is taken, which counts the copies passed over as dropped
+  before the delivered one. If a delivery fits none of the matches, the
+  earliest is taken and that delivery fails.
+* A flagged spectrum still undecided is settled once the input is idle, the
+  output FIFO is empty and 256 cycles have passed since the last input beat, at
+  the end of a drain and before the drop counter is compared with the check's
+  count. It is also settled at a reset. The match that reaches the latest
+  expected spectrum is taken, which after a drain is the one that leaves no
+  accepted spectrum undelivered.
 * A whole spectrum has 1024 beats, TLAST on the last and no error flag. An aborted
   spectrum has four beats for each channel it completed, and TLAST and the error
   flag on its last beat. An aborted spectrum that completed no channel leaves
@@ -141,6 +151,12 @@ Tests
    * - drop_identical_spectra
      - copies of one spectrum dropped while ready is held low with an earlier spectrum in the FIFO, and more copies delivered once it has left, each run ended by a new spectrum: two dropped and one delivered, one and two, three and three. The spectra passed over by the drop flags must be exactly the dropped copies, with the drop counter read after each run. A check that takes the first matching copy fails the first run with a missing drop flag
      - dropped copies, 6
+   * - drop_identical_last
+     - copies of one spectrum dropped while ready is held low with an earlier spectrum in the FIFO, and one more copy delivered with the drop flag as the last spectrum: two and three dropped, each followed by a drain, and two dropped followed by the counter check without a drain. The spectra passed over must be exactly the dropped copies. A check that waits for a later delivery fails the first drain with the copies outstanding
+     - dropped copies, 7
+   * - drop_identical_reflag
+     - copies dropped as in drop_identical_spectra, then one copy held in the FIFO while the spectrum behind it is dropped, and a last spectrum delivered with the drop flag after the held copy: two and three copies with a new last spectrum, and two copies with another copy as the dropped and the last spectrum. The spectra passed over must be exactly the dropped ones. A check that takes the earliest copy at the later drop flag fails the first run
+     - dropped spectra, 10
    * - weight_load_traffic
      - loads of random channels, half on four hot channels, under traffic at 2/3 random duty with 90% ready and 30% stalls on every AXI4 channel, ring and weight sets above 4 GB, per channel atomic weights and shift, each channel ending on its newest set, weight groups counted
      - loads landing under traffic, 100
@@ -1096,8 +1112,8 @@ The tests of ``dv/tb/tests_host_gaps.cpp`` came later still. Of them,
 export_period_two, stale_revert_projected, solver_params_sampled,
 schedule_stop_restart and counter_collision_closes have been run alone on the
 coverage build with seed 1, before and after most of their spectra were cut,
-and the others have not been run on it. Nor has drop_identical_spectra, which
-came after them.
+and the others have not been run on it. Nor have drop_identical_spectra,
+drop_identical_last and drop_identical_reflag, which came after them.
 
 cov_export_read_in_pass came after them. It was run alone on the coverage
 build with seeds 1 to 5 and 17, all passing, and every run hit each of

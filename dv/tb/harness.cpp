@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstring>
+#include <set>
 
 #include "Vqh_top.h"
 #include "qh_regs.h"
@@ -593,28 +594,60 @@ bool BeamChecker::matches(Harness& harness, const ExpectedSpectrum& expected, co
   return true;
 }
 
-// copies of one spectrum can each match a flagged delivery, and each match is followed through the deliveries after it
+// copies of one spectrum can each match a flagged delivery. Each match (place) is followed through the
+// later deliveries, flagged ones included, as the set of expected spectra the latest delivery can be.
 std::optional<size_t> BeamChecker::choose(Harness& harness, const std::vector<size_t>& places, bool final) {
   const std::deque<OutSpectrum>& delivered = harness.sink.delivered;
-  std::vector<std::pair<size_t, size_t>> open;   // {place, expected spectrum of the latest delivery}
-  for (size_t place : places) open.push_back({place, place});
-  std::string ignored;
-  for (size_t d = 1; d < delivered.size() && open.size() > 1; ++d) {
-    // any match can precede a drop flag, and the earliest leaves it the most to pass over
-    if (delivered[d].drop_flag) return open.front().first;
-    std::vector<std::pair<size_t, size_t>> kept;
-    for (auto [place, at] : open) {
-      size_t next = at + 1;
-      while (next < expected_.size() && expected_[next].channels.empty()) ++next;
-      if (next < expected_.size() && matches(harness, expected_[next], delivered[d], &ignored, false))
-        kept.push_back({place, next});
-    }
+  std::map<size_t, std::set<size_t>> open;
+  for (size_t place : places) open[place] = {place};
+  std::map<std::pair<size_t, size_t>, bool> fits;
+  auto fit = [&](size_t at, size_t d) {
+    auto [entry, added] = fits.try_emplace({at, d}, false);
+    std::string ignored;
+    if (added) entry->second = matches(harness, expected_[at], delivered[d], &ignored, false);
+    return entry->second;
+  };
+
+  // places with the same positions are never told apart by later deliveries, and the latest is taken
+  auto settled = [&]() -> std::optional<size_t> {
+    for (const auto& [place, positions] : open)
+      if (positions != open.begin()->second) return std::nullopt;
+    return open.rbegin()->first;
+  };
+
+  for (size_t d = 1; d < delivered.size(); ++d) {
+    if (const std::optional<size_t> place = settled()) return place;
+    const bool flag = delivered[d].drop_flag;
+    std::map<size_t, std::set<size_t>> kept;
+    for (const auto& [place, positions] : open)
+      for (size_t at : positions) {
+        unsigned skipped = 0, skipped_empty = 0;
+        for (size_t next = at + 1; next < expected_.size(); ++next) {
+          if (expected_[next].channels.empty()) {
+            ++skipped_empty;
+            continue;
+          }
+          if (((skipped > 0) == flag || (flag && skipped_empty > 0)) && fit(next, d)) kept[place].insert(next);
+          if (!flag) break;
+          ++skipped;
+        }
+      }
     // no place fits, so the earliest is taken and the check of this delivery reports it
-    if (kept.empty()) return open.front().first;
+    if (kept.empty()) return open.begin()->first;
     open = std::move(kept);
   }
-  if (open.size() > 1 && !final) return std::nullopt;
-  return open.front().first;
+  if (const std::optional<size_t> place = settled()) return place;
+  if (!final) return std::nullopt;
+
+  // with nothing more to come, the latest position leaves the fewest accepted spectra undelivered
+  // (none after a drain), and the latest place among those that reach it is taken.
+  size_t best = open.begin()->first, reach = 0;
+  for (const auto& [place, positions] : open)
+    if (*positions.rbegin() >= reach) {
+      reach = *positions.rbegin();
+      best = place;
+    }
+  return best;
 }
 
 void BeamChecker::check_pending(Harness& harness, bool final) {
@@ -922,8 +955,26 @@ bool Harness::wait(const std::function<bool()>& done, uint64_t max_cycles) {
 }
 
 bool Harness::drain(uint64_t max_cycles) {
-  return wait([&] { return source.idle() && checker.outstanding() == 0 && (!sink.check || sink.delivered.empty()); },
-              max_cycles);
+  return wait(
+      [&] {
+        if (checker.undecided() && output_quiet()) checker.check_pending(*this, true);
+        return source.idle() && checker.outstanding() == 0 && (!sink.check || sink.delivered.empty());
+      },
+      max_cycles);
+}
+
+// the beamformer does not stall, so an accepted beat reaches the output FIFO within a few tens of
+// cycles. kQuietCycles is set well above that, because the latency is not specified.
+bool Harness::output_quiet() const {
+  return source.idle() && sink.partial_beats() == 0 && !top_->m_axis_tvalid &&
+         cycle_ >= source.last_accept_cycle() + kQuietCycles;
+}
+
+void Harness::settle_output(uint64_t max_cycles) {
+  if (!checker.undecided()) return;
+  if (!wait([&] { return output_quiet(); }, max_cycles))
+    fail("output not quiet after " + std::to_string(max_cycles) + " cycles, with a flagged spectrum undecided");
+  checker.check_pending(*this, true);
 }
 
 void expect_register(Harness& h, uint32_t address, uint64_t expected, const std::string& name) {

@@ -294,8 +294,10 @@ class IrqMonitor {
 // drops counted and flagged, per channel one weight version per spectrum
 class BeamChecker {
  public:
-  // final: no later delivery will come, and the earliest of several identical matches is taken
+  // final: no later delivery will come for the spectra accepted so far
   void check_pending(Harness& harness, bool final = false);
+  // a flagged delivery is waiting for later ones to tell identical expected spectra apart
+  bool undecided() const { return undecided_at_ != kNever; }
   uint64_t matched() const { return matched_; }
   uint64_t dropped() const { return dropped_; }
   uint64_t aborted() const { return aborted_; }
@@ -408,6 +410,11 @@ class Harness {
   bool wait(const std::function<bool()>& done, uint64_t max_cycles);
   // waits for the source to empty and every accepted spectrum to be delivered or dropped
   bool drain(uint64_t max_cycles = 200000);
+  // input idle, the output FIFO empty and kQuietCycles since the last input beat
+  static constexpr uint64_t kQuietCycles = 256;
+  bool output_quiet() const;
+  // an undecided flagged delivery is settled once the output is quiet, before the drop counter is read
+  void settle_output(uint64_t max_cycles = 20000);
   uint64_t cycle() const { return cycle_; }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
 

@@ -67,6 +67,7 @@ void check_clip_counters(Harness& h) {
 
 // output counters against what the checker saw
 void check_output_counters(Harness& h) {
+  h.settle_output();
   expect_register(h, QH_CNT_SPECTRA_DROPPED, h.checker.dropped(), "CNT_SPECTRA_DROPPED");
   expect_register(h, QH_CNT_SPECTRA_SENT, h.checker.matched(), "CNT_SPECTRA_SENT");
   // the specification leaves open whether aborts that left nothing or were dropped count
@@ -559,6 +560,98 @@ QH_TEST(drop_identical_spectra, 1000000) {
     for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
     fail("spectra passed over by the drop flags:" + seen);
   }
+  check_output_counters(h);
+}
+
+void expect_dropped(Harness& h, const std::vector<uint64_t>& planned, const std::string& run) {
+  if (h.checker.dropped_spectra == planned) return;
+  std::string seen, want;
+  for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
+  for (uint64_t index : planned) want += " " + num(index);
+  fail(run + ": spectra passed over by the drop flags:" + seen + ", dropped:" + want);
+}
+
+// the flagged copy is the last spectrum delivered, so only the end of the output tells which copy it is
+QH_TEST(drop_identical_last, 1000000) {
+  start_ring(h);
+  load_channels(h, {0, 5, 100, 255});
+  h.source.set_rate(SourceRate::full);
+  h.sink.set_always_ready();
+  std::vector<uint64_t> planned;
+
+  // copies dropped behind a held spectrum, then one more copy and nothing after it
+  auto run = [&](unsigned dropped, bool drained) {
+    const Spectrum copy = random_spectrum(h.rng());
+    const uint64_t first = h.model.spectrum_index();
+    h.sink.stall(true);
+    h.source.push_spectrum(random_spectrum(h.rng()));
+    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
+    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
+    h.step(200);
+    const uint64_t before = h.sink.spectra();
+    h.sink.stall(false);
+    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+    h.source.push_spectrum(copy);
+    for (unsigned n = 1; n <= dropped; ++n) planned.push_back(first + n);
+    const std::string name = "run with " + num(dropped) + " dropped" + (drained ? "" : " and no drain");
+    if (drained) {
+      drain(h, 100000);
+    } else {
+      require(h.wait([&] { return h.sink.spectra() == before + 2; }, 10000), "copy not delivered");
+      check_output_counters(h);
+    }
+    expect_register(h, QH_CNT_SPECTRA_DROPPED, planned.size(), "CNT_SPECTRA_DROPPED");
+    expect_dropped(h, planned, name);
+  };
+  run(2, true);
+  run(3, true);
+  run(2, false);
+  h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, " + num(h.checker.dropped()) + " dropped");
+  check_output_counters(h);
+}
+
+// a later drop flag follows a flagged copy that waited in the FIFO while a spectrum behind it was dropped
+QH_TEST(drop_identical_reflag, 1000000) {
+  start_ring(h);
+  load_channels(h, {0, 5, 100, 255});
+  h.source.set_rate(SourceRate::full);
+  h.sink.set_always_ready();
+  std::vector<uint64_t> planned;
+
+  // copies dropped behind a held spectrum, one copy held in turn with a spectrum dropped behind it,
+  // and a last spectrum that is either new or another copy
+  auto run = [&](unsigned dropped, bool copy_last) {
+    const Spectrum copy = random_spectrum(h.rng());
+    const uint64_t first = h.model.spectrum_index();
+    h.sink.stall(true);
+    h.source.push_spectrum(random_spectrum(h.rng()));
+    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
+    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
+    h.step(200);
+    uint64_t before = h.sink.spectra();
+    h.sink.stall(false);
+    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+
+    h.sink.stall(true);
+    h.source.push_spectrum(copy);
+    h.source.push_spectrum(copy_last ? copy : random_spectrum(h.rng()));
+    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
+    h.step(200);
+    before = h.sink.spectra();
+    h.sink.stall(false);
+    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held copy not delivered");
+    h.source.push_spectrum(copy_last ? copy : random_spectrum(h.rng()));
+    drain(h, 100000);
+
+    for (unsigned n = 1; n <= dropped; ++n) planned.push_back(first + n);
+    planned.push_back(first + dropped + 2);
+    expect_register(h, QH_CNT_SPECTRA_DROPPED, planned.size(), "CNT_SPECTRA_DROPPED");
+    expect_dropped(h, planned, "run with " + num(dropped) + " dropped" + (copy_last ? " and copies after" : ""));
+  };
+  run(2, false);
+  run(3, false);
+  run(2, true);
+  h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, " + num(h.checker.dropped()) + " dropped");
   check_output_counters(h);
 }
 

@@ -130,6 +130,7 @@ class EffectWatch {
 };
 
 void check_output_counters(Harness& h) {
+  h.settle_output();
   expect_register(h, QH_CNT_SPECTRA_DROPPED, h.checker.dropped(), "CNT_SPECTRA_DROPPED");
   expect_register(h, QH_CNT_SPECTRA_SENT, h.checker.matched(), "CNT_SPECTRA_SENT");
   const uint32_t aborted = h.axil.read(QH_CNT_SPECTRA_ABORTED);
