@@ -19,6 +19,7 @@ bind qh_dma qh_dma_checker u_checker (
     .wload_group_req (wload.group_req),
     .wload_busy      (wload.busy),
     .ring_enable     (csr.ring_enable),
+    .ring_size       (csr.ring_size),
     .ring_tail       (csr.ring_tail),
     .ring_head       (csr.ring_head),
     .ring_busy       (csr.ring_busy),

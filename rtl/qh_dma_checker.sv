@@ -23,6 +23,7 @@ module qh_dma_checker
     input logic                    wload_busy,
 
     input logic        ring_enable,
+    input logic [15:0] ring_size,
     input logic [15:0] ring_tail,
     input logic [15:0] ring_head,
     input logic        ring_busy,
@@ -220,6 +221,11 @@ module qh_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid || read_open |=> ring_busy);
   ring_busy_store :
   assert property (@(posedge clk) disable iff (!rst_n) wload_busy |-> ring_busy);
+
+  // an enabled ring keeps head and tail inside it
+  ring_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_enable && ring_enable_q |-> ring_head < ring_size && ring_tail < ring_size);
 
   // export counts restart at a period write and when a slot is enabled
   // the causes are registered, so that both sides of each check are flops sampled alike

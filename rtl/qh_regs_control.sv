@@ -150,6 +150,7 @@ module qh_regs_control
   // write decode
   reg_word_t        wr_word;
   logic             wr_reject;
+  logic             ring_refuse;
   logic             ap_valid;
   logic             ap_error;
   reg_word_t        ap_word;
@@ -170,6 +171,8 @@ module qh_regs_control
       wr_reject = 1'b1;
     end else if (wr_word == WordSolverColumns &&
                  (wr_data[RankWidth-1:0] == '0 || wr_data[RankWidth-1:0] > RankWidth'(MaxRank))) begin
+      wr_reject = 1'b1;
+    end else if (ring_refuse) begin
       wr_reject = 1'b1;
     end
   end
@@ -354,6 +357,29 @@ module qh_regs_control
         default: ;
       endcase
     end
+  end
+
+  // ring settings that would break a running ring
+  // The checks see RING_HEAD and BUSY a cycle before the write lands. Writes land at least four cycles
+  // apart, so the head cleared by an enable and a read started just before a disable are already seen.
+  logic [15:0] ring_value;
+  logic        ring_value_queued;
+
+  assign ring_value = wr_data[15:0];
+  assign ring_value_queued = ring_tail >= dma_csr.ring_head ?
+      ring_value >= dma_csr.ring_head && ring_value < ring_tail :
+      ring_value >= dma_csr.ring_head || ring_value < ring_tail;
+
+  always_comb begin
+    ring_refuse = 1'b0;
+    unique case (wr_word)
+      WordRingBaseLo, WordRingBaseHi, WordRingSize: ring_refuse = ring_enable;
+      WordRingTail: ring_refuse = ring_enable && (ring_value >= ring_size || ring_value_queued);
+      WordRingControl:
+      ring_refuse = wr_data[0] && !ring_enable &&
+          (dma_csr.ring_busy || ring_size < 16'd2 || ring_tail >= ring_size);
+      default: ;
+    endcase
   end
 
   assign dma_csr.ring_enable   = ring_enable;

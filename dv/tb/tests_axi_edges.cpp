@@ -508,3 +508,257 @@ QH_TEST(ring_export_errors_apart, 700000) {
   h.memory.on_read = nullptr;
   findings.finish(h, "ring_export_errors_apart");
 }
+
+// ring settings at their edges
+
+// Every ring setting that the interface document refuses is written and must answer SLVERR with
+// the registers unchanged, and the settings it accepts must take effect. A queue frozen by a held
+// read address gives a fixed RING_HEAD for the tail checks, once without and once with a wrap.
+// Reads must stay on the ring entries and the sets placed, every set queued must land, and EXOKAY
+// must act as an error on a descriptor, on weight data and on a record write.
+QH_TEST(ring_settings_edges, 1500000) {
+  constexpr unsigned kSize = 8, kSmallSize = 4;
+  constexpr uint64_t kBase = 0x456789ab0, kSmallBase = 0x3ff0, kData = 0x5000000000;
+  Findings findings;
+
+  // every read must fall on the ring in force or on a set placed
+  uint64_t ring_base = kBase, ring_size = kSize, reads = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> sets;
+  h.memory.on_read = [&](unsigned, uint64_t address, unsigned beats) {
+    ++reads;
+    const uint64_t end = address + 8 * beats;
+    bool inside = address >= ring_base && end <= ring_base + ring_size * kDescriptorBytes;
+    for (const auto& [start, stop] : sets) inside = inside || (address >= start && end <= stop);
+    findings.check(inside,
+                   "m_axi read of " + num(beats) + " beats at " + hex(address) + " outside the ring and the sets");
+  };
+
+  auto write_expect = [&](uint32_t address, uint32_t value, AxiResp expected, const std::string& what) {
+    const AxiResp resp = h.axil.write_resp(address, value);
+    findings.check(resp == expected, what + " answered resp " + num(unsigned(resp)) + ", expected " +
+                                         num(unsigned(expected)));
+  };
+
+  // loads placed by entry, and those RING_HEAD has passed
+  struct Load {
+    unsigned channel, version;
+    WeightSet weights;
+  };
+  std::deque<Load> queued;
+  std::map<unsigned, WeightSet> newest;
+  unsigned head = 0, landed = 0;
+  auto place = [&](unsigned entry, unsigned channel, bool lands) {
+    const WeightSet weights = random_weight_set(h.rng());
+    const uint64_t address = kData + uint64_t(sets.size()) * 8192;
+    const std::vector<uint8_t> bytes = weights.to_host();
+    h.memory.write(address, bytes.data(), bytes.size());
+    sets.push_back({address, address + kWeightSetBytes});
+    const auto descriptor = Descriptor{address, channel}.to_host();
+    h.memory.write(ring_base + uint64_t(entry) * kDescriptorBytes, descriptor.data(), descriptor.size());
+    if (lands) queued.push_back({channel, h.model.add_version(channel, weights, h.model.spectrum_index()), weights});
+    return address;
+  };
+  auto track_head = [&] {
+    const uint32_t seen = h.axil.read(QH_RING_HEAD);
+    const unsigned moved = unsigned((seen + ring_size - head) % ring_size);
+    findings.check(seen < ring_size && moved <= queued.size(),
+                   "RING_HEAD read " + num(seen) + " from " + num(head) + " with " + num(queued.size()) + " queued");
+    for (unsigned n = 0; n < moved && !queued.empty(); ++n) {
+      h.model.require_version(queued.front().channel, queued.front().version, h.model.spectrum_index() + 1);
+      newest[queued.front().channel] = queued.front().weights;
+      queued.pop_front();
+      ++landed;
+    }
+    head = seen;
+  };
+  auto drain = [&](unsigned tail, const std::string& what) {
+    const uint64_t give_up = h.cycle() + 60000;
+    while (head != tail || !queued.empty() || (h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK)) {
+      if (h.cycle() > give_up) fail(what + ": ring did not drain, RING_HEAD " + num(head) + " RING_TAIL " + num(tail));
+      h.step(32);
+      track_head();
+    }
+  };
+  auto channel_pick = [&] { return unsigned(h.rng()() % 16) * 16 + 3; };
+
+  // reset: a ring of 0 entries, and of 1, cannot be enabled
+  expect_read(h, findings, QH_RING_SIZE, 0, "RING_SIZE at reset");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr, "enable with RING_SIZE 0");
+  write_expect(QH_RING_BASE_LO, uint32_t(kBase), AxiResp::okay, "RING_BASE_LO while disabled");
+  write_expect(QH_RING_BASE_HI, uint32_t(kBase >> 32), AxiResp::okay, "RING_BASE_HI while disabled");
+  write_expect(QH_RING_SIZE, 1, AxiResp::okay, "RING_SIZE 1 while disabled");
+  expect_read(h, findings, QH_RING_SIZE, 1, "RING_SIZE after a write of 1");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr, "enable with RING_SIZE 1");
+  write_expect(QH_RING_SIZE, 0, AxiResp::okay, "RING_SIZE 0 while disabled");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr, "enable with RING_SIZE 0 written");
+  expect_read(h, findings, QH_RING_CONTROL, 0, "RING_CONTROL after refused enables");
+
+  // a tail outside the ring is taken while disabled, and then the enable is refused
+  write_expect(QH_RING_SIZE, kSize, AxiResp::okay, "RING_SIZE while disabled");
+  for (uint32_t tail : {kSize, kSize + 1, 0xffffu}) {
+    write_expect(QH_RING_TAIL, tail, AxiResp::okay, "RING_TAIL " + num(tail) + " while disabled");
+    expect_read(h, findings, QH_RING_TAIL, tail, "RING_TAIL after a write while disabled");
+    write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr,
+                 "enable with RING_TAIL " + num(tail) + " in a ring of " + num(kSize));
+  }
+  expect_read(h, findings, QH_RING_CONTROL, 0, "RING_CONTROL after refused enables");
+  expect_read(h, findings, QH_RING_STATUS, 0, "RING_STATUS after refused enables");
+  findings.check(reads == 0, num(reads) + " m_axi reads before the ring was enabled");
+  write_expect(QH_RING_TAIL, 0, AxiResp::okay, "RING_TAIL 0 while disabled");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::okay, "enable of a ring of " + num(kSize));
+
+  // enabled: base and size locked, a tail outside the ring refused, a second enable accepted
+  const uint32_t kOtherLo = 0x11110000, kOtherHi = 0x7;
+  for (uint32_t tail : {kSize, kSize + 5, 0xffffu})
+    write_expect(QH_RING_TAIL, tail, AxiResp::slverr, "RING_TAIL " + num(tail) + " while enabled");
+  for (uint32_t size : {0u, 1u, kSize / 2, 2 * kSize, kSize})
+    write_expect(QH_RING_SIZE, size, AxiResp::slverr, "RING_SIZE " + num(size) + " while enabled");
+  write_expect(QH_RING_BASE_LO, kOtherLo, AxiResp::slverr, "RING_BASE_LO while enabled");
+  write_expect(QH_RING_BASE_HI, kOtherHi, AxiResp::slverr, "RING_BASE_HI while enabled");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::okay, "enable while enabled");
+  expect_read(h, findings, QH_RING_TAIL, 0, "RING_TAIL after refused writes");
+  expect_read(h, findings, QH_RING_SIZE, kSize, "RING_SIZE after refused writes");
+  expect_read(h, findings, QH_RING_BASE_LO, uint32_t(kBase) & QH_RING_BASE_LO_ADDR_MASK,
+              "RING_BASE_LO after a refused write");
+  expect_read(h, findings, QH_RING_BASE_HI, uint32_t(kBase >> 32), "RING_BASE_HI after a refused write");
+  expect_read(h, findings, QH_RING_STATUS, 0, "RING_STATUS of an empty enabled ring");
+  findings.check(reads == 0, num(reads) + " m_axi reads from an empty ring");
+
+  h.source.set_rate(SourceRate::nominal_random);
+  feed_random(h);
+  h.step(2000);
+
+  // Frozen queues: entries 0 to 6 placed, the descriptor address held, RING_TAIL 4, then
+  // entries 7 and 0 to 5 with RING_HEAD at 7 and RING_TAIL 3. A tail on a queued entry is refused.
+  struct Frozen {
+    unsigned first, tail, later;
+  };
+  for (const Frozen& frozen : {Frozen{0, 4, 7}, Frozen{7, 3, 6}}) {
+    const std::string label = "queue from " + num(frozen.first) + " to " + num(frozen.tail);
+    for (unsigned n = 0; n < kSize - 1; ++n) place((frozen.first + n) % kSize, channel_pick(), true);
+    h.memory.hold_arready(3000);
+    write_expect(QH_RING_TAIL, frozen.tail, AxiResp::okay, label + ": RING_TAIL");
+    for (unsigned entry = frozen.first; entry != frozen.tail; entry = (entry + 1) % kSize)
+      write_expect(QH_RING_TAIL, entry, AxiResp::slverr, label + ": RING_TAIL moved back to " + num(entry));
+    write_expect(QH_RING_TAIL, frozen.tail, AxiResp::okay, label + ": RING_TAIL rewritten unchanged");
+    write_expect(QH_RING_TAIL, frozen.later, AxiResp::okay, label + ": RING_TAIL advanced to " + num(frozen.later));
+    write_expect(QH_RING_TAIL, frozen.first, AxiResp::slverr, label + ": RING_TAIL onto RING_HEAD of a full ring");
+    expect_read(h, findings, QH_RING_TAIL, frozen.later, label + ": RING_TAIL after the moves");
+    const uint32_t held = h.axil.read(QH_RING_HEAD);
+    require(held == frozen.first, label + ": RING_HEAD " + num(held) + " moved while the read address was held");
+    drain(frozen.later, label);
+  }
+
+  // the ring disabled while a set is read: BUSY stays high, enabling is refused until it falls
+  {
+    const unsigned entry = head, channel = channel_pick();
+    const uint64_t descriptor = ring_base + uint64_t(entry) * kDescriptorBytes;
+    place(entry, channel, true);
+    bool seen = false;
+    auto checked_read = h.memory.on_read;
+    h.memory.on_read = [&, checked_read](unsigned id, uint64_t address, unsigned beats) {
+      checked_read(id, address, beats);
+      if (address == descriptor && !seen) {
+        seen = true;
+        h.memory.hold_arready(2000);
+      }
+    };
+    write_expect(QH_RING_TAIL, (entry + 1) % kSize, AxiResp::okay, "RING_TAIL past the entry read at disable");
+    if (!h.wait([&] { return seen; }, 20000)) fail("descriptor of the entry read at disable not read");
+    write_expect(QH_RING_CONTROL, 0, AxiResp::okay, "disable while a set is read");
+    expect_read(h, findings, QH_RING_STATUS, QH_RING_STATUS_BUSY_MASK, "RING_STATUS while the set is read");
+    write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr, "enable while BUSY");
+    expect_read(h, findings, QH_RING_CONTROL, 0, "RING_CONTROL after an enable refused while BUSY");
+    const bool idle = poll_until(h, [&] { return !(h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK); }, 20000);
+    require(idle, "RING_STATUS.BUSY high 20,000 cycles after the ring was disabled");
+    track_head();
+    findings.check(head == (entry + 1) % kSize, "RING_HEAD " + num(head) + " after the set read at disable");
+    h.memory.on_read = checked_read;
+  }
+
+  // base and size rewritten while disabled take effect at the next enable
+  write_expect(QH_RING_BASE_LO, uint32_t(kSmallBase), AxiResp::okay, "RING_BASE_LO while disabled");
+  write_expect(QH_RING_BASE_HI, 0, AxiResp::okay, "RING_BASE_HI while disabled");
+  write_expect(QH_RING_SIZE, kSmallSize, AxiResp::okay, "RING_SIZE " + num(kSmallSize) + " while disabled");
+  write_expect(QH_RING_TAIL, kSmallSize, AxiResp::okay, "RING_TAIL " + num(kSmallSize) + " while disabled");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::slverr,
+               "enable with RING_TAIL at RING_SIZE after a smaller size");
+  ring_base = kSmallBase;
+  ring_size = kSmallSize;
+  head = 0;
+  write_expect(QH_RING_TAIL, 0, AxiResp::okay, "RING_TAIL 0 while disabled");
+  write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::okay, "enable of the smaller ring");
+  for (unsigned entry = 0; entry < kSmallSize - 1; ++entry) place(entry, channel_pick(), true);
+  write_expect(QH_RING_TAIL, kSmallSize - 1, AxiResp::okay, "RING_TAIL of the smaller ring");
+  drain(kSmallSize - 1, "smaller ring");
+  const uint32_t groups = h.axil.read(QH_CNT_WEIGHT_GROUPS);
+  findings.check(groups == landed, "CNT_WEIGHT_GROUPS " + num(groups) + ", expected " + num(landed));
+
+  // EXOKAY on a descriptor and on a middle beat of weight data stops the ring
+  write_expect(QH_IRQ_STATUS, kRingErrorBits, AxiResp::okay, "IRQ_STATUS clear");
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    const bool on_descriptor = pass == 0;
+    const std::string name = on_descriptor ? "EXOKAY on a descriptor" : "EXOKAY on weight data";
+    const unsigned entry = head, channel = newest.begin()->first;
+    const uint64_t data = place(entry, channel, false);
+    place((entry + 1) % kSmallSize, channel_pick(), false);
+    if (on_descriptor)
+      h.memory.inject_read_error(ring_base + uint64_t(entry) * kDescriptorBytes + 8, 8, AxiResp::exokay);
+    else
+      h.memory.inject_read_error(data + 512, 8, AxiResp::exokay);
+    const uint32_t errors = h.axil.read(QH_CNT_RING_ERRORS);
+    write_expect(QH_RING_TAIL, (entry + 2) % kSmallSize, AxiResp::okay, name + ": RING_TAIL");
+    if (!poll_until(h, [&] { return (h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_ERROR_MASK) != 0; }, 20000))
+      fail(name + ": RING_STATUS.ERROR not set");
+    h.step(3000);
+    expect_read(h, findings, QH_RING_STATUS, QH_RING_STATUS_ERROR_MASK, name + ": RING_STATUS");
+    expect_read(h, findings, QH_RING_HEAD, entry, name + ": RING_HEAD");
+    const uint32_t irq_status = h.axil.read(QH_IRQ_STATUS) & kRingErrorBits;
+    findings.check(irq_status == QH_IRQ_RING_ERROR_MASK, name + ": IRQ_STATUS error bits " + hex(irq_status));
+    expect_read(h, findings, QH_CNT_RING_ERRORS, errors + 1, name + ": CNT_RING_ERRORS");
+    expect_read(h, findings, QH_CNT_WEIGHT_GROUPS, landed, name + ": CNT_WEIGHT_GROUPS");
+    const WindowSet kept = read_window(h, channel);
+    findings.check(kept == window_of(newest[channel]), name + ": channel " + num(channel) + " off its last set, " +
+                                                           window_difference(kept, window_of(newest[channel])));
+    h.memory.clear_errors();
+    write_expect(QH_RING_CONTROL, 0, AxiResp::okay, name + ": disable");
+    write_expect(QH_RING_TAIL, 0, AxiResp::okay, name + ": RING_TAIL 0");
+    write_expect(QH_RING_CONTROL, QH_RING_CONTROL_ENABLE_MASK, AxiResp::okay, name + ": enable again");
+    write_expect(QH_IRQ_STATUS, kRingErrorBits, AxiResp::okay, name + ": IRQ_STATUS clear");
+    head = 0;
+  }
+  const unsigned last_channel = channel_pick();
+  place(0, last_channel, true);
+  write_expect(QH_RING_TAIL, 1, AxiResp::okay, "RING_TAIL of the load after the errors");
+  drain(1, "load after the errors");
+  const WindowSet last = read_window(h, last_channel);
+  findings.check(last == window_of(newest[last_channel]),
+                 "load after the errors: " + window_difference(last, window_of(newest[last_channel])));
+
+  // EXOKAY on a statistics record write counts as a write error
+  h.memory.inject_write_error(0, AxiResp::exokay);
+  h.axil.write(QH_STATS_BASE_LO, uint32_t(kStatsBase));
+  h.axil.write(QH_STATS_BASE_HI, uint32_t(kStatsBase >> 32));
+  h.axil.write(QH_STATS_PERIOD, 1);
+  if (!poll_until(h, [&] { return h.axil.read(QH_CNT_STATS_DONE) != 0; }, 40000)) fail("no statistics record written");
+  h.axil.write(QH_STATS_PERIOD, 0);
+  expect_read(h, findings, QH_CNT_WRITE_ERRORS, 1, "CNT_WRITE_ERRORS after EXOKAY on a record write");
+  const uint32_t irq_status = h.axil.read(QH_IRQ_STATUS) & kRingErrorBits;
+  findings.check(irq_status == QH_IRQ_WRITE_ERROR_MASK, "IRQ_STATUS error bits " + hex(irq_status) +
+                                                            " after EXOKAY on a record write");
+
+  for (const auto& [channel, weights] : newest) {
+    const WindowSet seen = read_window(h, channel);
+    findings.check(seen == window_of(weights),
+                   "channel " + num(channel) + " off its newest set, " + window_difference(seen, window_of(weights)));
+  }
+  expect_read(h, findings, QH_CNT_RING_ERRORS, 2, "CNT_RING_ERRORS");
+  h.log(num(landed) + " loads landed, " + num(reads) + " m_axi reads, " + num(newest.size()) + " channels");
+  h.step(2 * kBeatsPerSpectrum);
+  finish_random(h);
+  h.memory.on_read = nullptr;
+  // two frozen queues, the set read at disable, the smaller ring and the load after the errors
+  const unsigned expected = 2 * (kSize - 1) + 1 + (kSmallSize - 1) + 1;
+  h.measure("ring_settings_loads", double(landed), num(expected), landed == expected);
+  findings.finish(h, "ring_settings_edges");
+}

@@ -302,6 +302,8 @@ QH_TEST(regs_map, 400000) {
   // read and write, unlisted bits ignored
   for (const Reg& reg : map) {
     if (reg.access != Access::rw) continue;
+    // the ring is enabled only with at least two entries
+    if (reg.address == QH_RING_CONTROL) h.axil.write(QH_RING_SIZE, 2);
     for (unsigned n = 0; n < 3; ++n) {
       uint32_t value = n == 0 ? (reg.address == QH_N_INT ? 16384u : reg.address == QH_SOLVER_COLUMNS ? 4u : ~0u)
                               : legal_value(h, reg);
@@ -311,6 +313,7 @@ QH_TEST(regs_map, 400000) {
       expect_read(h, findings, reg.address, value & reg.mask, reg.name + " after a write of " + hex(value));
     }
     h.axil.write(reg.address, reg.reset);
+    if (reg.address == QH_RING_CONTROL) h.axil.write(QH_RING_SIZE, 0);
   }
   h.axil.write(QH_RING_TAIL, 0);
   h.axil.write(QH_RING_CONTROL, 0);
