@@ -137,7 +137,9 @@ no effect and read data of zero, for:
 * a write to a memory window,
 * a write to a read-only register (marked RO below),
 * a register write with a partial strobe,
-* a write of an illegal value to ``N_INT`` or ``SOLVER_COLUMNS``.
+* a write of an illegal value to ``N_INT`` or ``SOLVER_COLUMNS``,
+* a descriptor-ring write refused by the ring rules (section Descriptor ring
+  and export).
 
 Every other access returns OKAY.
 
@@ -441,6 +443,52 @@ on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
 behaviour is given in section Host memory below.
 
+The ring registers are checked when they are written. A write that would
+break the ring returns SLVERR and leaves every register unchanged. The checks
+use ``RING_HEAD`` and BUSY as they stand when the write is carried out.
+
+================================== ==================================================
+write                              refused when
+================================== ==================================================
+``RING_BASE_LO``, ``RING_BASE_HI``  ``RING_CONTROL.ENABLE`` is set
+or ``RING_SIZE``
+``RING_TAIL``                      ENABLE is set and the value is either ``RING_SIZE``
+                                   or more or a queued entry, which is one from
+                                   ``RING_HEAD`` up to but not including
+                                   ``RING_TAIL`` counted around the ring
+``RING_CONTROL`` with ENABLE set   ENABLE is clear and ``RING_SIZE`` is below 2,
+                                   ``RING_TAIL`` is ``RING_SIZE`` or more, or BUSY
+                                   is set
+================================== ==================================================
+
+While the ring is disabled its registers take any value, and the enable checks
+them. A ``RING_SIZE`` of 0 (the reset value) or 1 is therefore accepted, but
+the ring cannot be enabled with it. The ring holds at most ``RING_SIZE`` - 1
+queued entries, because ``RING_HEAD`` equal to ``RING_TAIL`` means an empty
+ring, so a ring of one entry could never hold a load. Every ``RING_SIZE`` from 2
+to 65,535 is legal. A base or size written while the ring is disabled is used
+from the next enable. Until then ``RING_HEAD`` is not compared with a new
+``RING_SIZE`` and can read ``RING_SIZE`` or more.
+
+A ``RING_TAIL`` written while the ring is enabled queues the entries from the
+old tail up to the new one, counted around the ring. A value on a queued
+entry would move the tail back over entries not yet read, or fill the ring
+past ``RING_SIZE`` - 1 entries, so it is refused. This includes the value of
+``RING_HEAD`` while its entry is being read. A value on an entry the ring has
+already passed cannot be told apart from an advance, so it is taken as one and
+those entries are read again with their present contents. To drop queued
+entries, software disables the ring, waits for BUSY low, writes ``RING_TAIL``
+and enables the ring again.
+
+An entry whose set is being read when the ring is disabled is finished. Its
+group is written, ``RING_HEAD`` passes it, and no later entry is read. BUSY
+stays high until then, and an enable is refused while it does, because the
+enable clears ``RING_HEAD`` and the finished entry would then move it. Since
+the enable sets ``RING_HEAD`` to zero, software normally writes ``RING_TAIL``
+(0, or the number of entries it has placed from entry 0) before it enables the
+ring. A write of 1 to ENABLE while it is set is accepted and has no effect, so
+a ring stopped on an error stays stopped.
+
 Host address map
 ----------------
 
@@ -483,7 +531,13 @@ whose group has been handed to the weight store. Enabling the ring sets
 tail, one channel at a time. A read response other than OKAY, on a descriptor
 or on weight data, stops the ring with the channel uncommitted, sets the ring
 error status and raises its interrupt. The ring stays stopped until it is
-disabled and enabled again.
+disabled and enabled again. The staged beats of a failed set are dropped, so a
+channel never runs on part of a set.
+
+EXOKAY counts as an error, on reads and on writes. AXI4 gives EXOKAY only in
+answer to an exclusive access, and the block issues none (``ARLOCK`` and
+``AWLOCK`` are 0), so an EXOKAY response is a protocol error of the system and
+is treated like SLVERR.
 
 A covariance export record for slot s is placed at ``EXPORT_BASE + s * 8192``.
 It holds 530 beats of 64 bits, written in order, the status beat last.
@@ -518,7 +572,8 @@ the export is skipped and counted with no further burst. An ``AW_TIMEOUT`` of
 0 disables the timeout, so the record waits for its address. If the ACM's next
 pass reaches the slot before every row has been read, the remaining beats go
 out with strobes off and the status beat marks the record truncated. A write
-response other than OKAY is counted and raises an interrupt.
+response other than OKAY is counted and raises an interrupt, including the
+response to a burst sent with strobes off.
 
 Statistics records
 ~~~~~~~~~~~~~~~~~~
@@ -625,6 +680,9 @@ close of that slot
 export reads and the next ACM pass           the pass waits up to 1,024 cycles from the close,
                                              then remaining beats go with strobes off and the
                                              record is marked truncated
-ring enabled again while a load is under way software must wait for RING_BUSY low first
+ring enabled again while a load is under way the enable is refused with SLVERR while
+                                             ``RING_STATUS.BUSY`` is set
+write of ``RING_TAIL`` and ``RING_HEAD``     the write is checked against ``RING_HEAD`` before
+passing an entry in the same cycle           it moves
 ============================================ ====================================================
 

@@ -202,18 +202,12 @@ Weaknesses
        the ACM pass can move the request out of that window. The test then
        fails and reports that the order was not reached, and the delay must
        be measured again.
-   * - Ring settings without a documented outcome
-     - The interface document gives no outcome for a ``RING_TAIL`` of
-       ``RING_SIZE`` or more, a ``RING_SIZE`` of 0 or 1, ``RING_SIZE`` or
-       ``RING_BASE`` rewritten while the ring is enabled, ``RING_TAIL`` moved
-       back over entries not yet read, or an EXOKAY read response, which AXI4
-       gives only to exclusive accesses. No test drives these. A user would
-       expect a tail outside the ring to be refused with SLVERR or to stop the
-       ring with ``RING_STATUS.ERROR``, a ring of fewer than two entries to
-       stay idle, and a rewrite while the ring is enabled to be refused or to
-       wait for the next enable. The document also leaves implicit that the
-       ring holds at most ``RING_SIZE`` - 1 queued entries, that an entry
-       whose set is being read when the ring is disabled is finished, and
-       that an error on the masked burst of a timed-out record is counted.
-       ``ring_descriptor_ignored_bits`` and ``ring_export_errors_apart`` check
-       these three as assumptions, and the design meets them.
+   * - Ring tail moved behind the head
+     - A ``RING_TAIL`` written while the ring is enabled onto an entry that
+       ``RING_HEAD`` has already passed cannot be told apart from an advance,
+       so the ring reads those entries again with their old descriptors and
+       loads their sets again. The interface document gives this outcome, but
+       no test drives it. No test writes ``RING_BASE`` or ``RING_SIZE`` while
+       an entry is still being finished after a disable, after which
+       ``RING_HEAD`` can read ``RING_SIZE`` or more until the next enable, and
+       no test runs a ring larger than 64 entries.

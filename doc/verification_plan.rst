@@ -180,16 +180,11 @@ Tests
    * - ring_export_errors_apart
      - slots 0 and 1 mapped, slots 0 to 2 exported, stalls on every ``m_axi`` channel. A weight read answered with an error (SLVERR or DECERR by seed) while slot 0's record is on the bus, then four loads while slot 1's record is on the bus with an error on its fourth burst after the header. Each error sets only its own status bit and counter, the ring keeps loading through the write error, and both records are exact. Slot 2's header address is then held past an ``AW_TIMEOUT`` of 64 and its masked burst answered with an error, which must be counted in ``CNT_WRITE_ERRORS`` and raise ``WRITE_ERROR`` while the export is counted as skipped
      -
+   * - ring_settings_edges
+     - the ring rules of the interface document, section Descriptor ring and export, with input at 2/3 random duty. A ``RING_SIZE`` of 0 and of 1 is accepted while the ring is disabled and its enable refused, and so is a ``RING_TAIL`` of 8, 9 and 0xFFFF in a ring of 8. While enabled, a tail of the size or more and every write of the base and the size are refused and read back unchanged, and a second enable is accepted. Two queues are frozen by a held read address, from entry 0 to 4 and from 7 to 3 across the end of the ring: a tail on each queued entry is refused, the same tail and an advance to seven queued entries are accepted, and a tail on the head of the full ring is refused. The ring disabled while a set is read keeps BUSY high and refuses an enable until the set has landed past ``RING_HEAD``. A ring of 4 at another base, written while disabled, refuses its enable with the tail at 4 and then loads from its own entries. EXOKAY on a descriptor word and on a middle beat of weight data stops the ring as SLVERR does, with ``RING_HEAD`` on the entry and the channel on its last set, and EXOKAY on a statistics record burst counts one write error and raises ``WRITE_ERROR`` alone. Every read falls on the ring in force or on a set, every set queued lands, and the output is bit-exact
+     - loads landed, 19
 
-The three tests from ring_error_each_beat on are in ``dv/tb/tests_axi_edges.cpp``.
-They assume the following where the interface document gives no outcome.
-
-* The ring holds at most ``RING_SIZE`` - 1 queued entries, because
-  ``RING_HEAD`` equal to ``RING_TAIL`` means an empty ring.
-* An entry whose set is being read when the ring is disabled is finished. Its
-  group is written, ``RING_HEAD`` passes it, and no later entry is read.
-* An error response to the masked burst of a timed-out record is counted and
-  raises ``WRITE_ERROR`` like any other write error.
+The four tests from ring_error_each_beat on are in ``dv/tb/tests_axi_edges.cpp``.
 
 Assumptions
 -----------
@@ -731,7 +726,9 @@ does not fall) and by no later one.
        later half, and a ``TABLE_WRITE`` answered two cycles later still.
        Register reads answered four cycles after the handshake, a read beside
        a write. Read-back of every RW register through its field masks,
-       including unlisted bits. SLVERR with no effect and zero read data for
+       including unlisted bits, with a ``RING_SIZE`` of 2 while
+       ``RING_CONTROL`` is written, because a smaller ring cannot be enabled.
+       SLVERR with no effect and zero read data for
        RO writes, illegal ``N_INT`` (below 1024, above 16384, not a multiple of
        32) and ``SOLVER_COLUMNS`` (0, 5 to 7) values, all 868 unused words of
        the register page (every register compared before and after), random

@@ -109,6 +109,7 @@
 #define QH_N_INT_MIN                 1024u
 #define QH_N_INT_MAX                 16384u
 #define QH_N_INT_STEP                32u
+#define QH_RING_SIZE_MIN             2u
 #define QH_CLIP_LIMIT_RESET          0x7FFFu
 #define QH_SOLVER_COLUMNS_RESET      4u
 #define QH_SOLVER_MAX_ITER_RESET     8u

@@ -36,6 +36,13 @@ group. An entry that has started is finished even if the ring is disabled. A
 read response other than OKAY pulses ``csr.ring_error``, drops the staging
 writes from that beat on and stops the ring until ``ring_enable`` is low.
 
+The load relies on the register block for a sane ring. ``qh_regs_control``
+refuses a base or size write while the ring is enabled, a tail write while
+enabled that is outside the ring or on a queued entry, and an enable unless the
+size is at least 2, the tail is below it and ``csr.ring_busy`` is low. The head
+therefore stays below ``RING_SIZE`` and never passes the tail while the ring is
+enabled, and every descriptor read falls inside the ring.
+
 ``csr.ring_busy`` is a flop. It is set in the cycle after any of these holds,
 and cleared otherwise:
 
@@ -178,6 +185,8 @@ burst at a time) it asserts:
   cycles, is not stopped and has its head and tail apart, in the cycle after a
   read address or an open read burst, and in every cycle in which
   ``wload.busy`` is high
+* ``RING_HEAD`` and ``RING_TAIL`` below ``RING_SIZE`` once the ring has been
+  enabled for two cycles
 
 The formal harness ``dv/formal/qh_dma_export_formal.sv`` leaves the
 statistics due strobe and beat data free beside the covariance inputs, so the
