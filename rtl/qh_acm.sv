@@ -15,7 +15,7 @@ module qh_acm
 
   typedef logic [AccAddrWidth-1:0] acc_addr_t;
 
-  // loader
+  // snapshot loader
   logic load;
   logic [NumSlots-1:0] load_mask;
   logic next_ready;
@@ -24,7 +24,7 @@ module qh_acm
   logic load_idle;
   sample_t [NumInputs-1:0] vector;
 
-  // issue
+  // row issue
   logic stall;
   logic issue_valid;
   tri_row_idx_t issue_row;

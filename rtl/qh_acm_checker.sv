@@ -61,7 +61,7 @@ module qh_acm_checker
   logic hit_s0;
   logic pass_hazard;
 
-  // closes owed by the half in hand, and slots waiting for their release
+  // expected closes and releases
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tags_q <= '0;
@@ -117,7 +117,7 @@ module qh_acm_checker
   a_swap_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> next_ready);
 
-  // closes
+  // window closes
   a_close_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> expect_q[close_slot]);
   a_close_pulse :
@@ -180,13 +180,13 @@ module qh_acm_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       granted && read_zero |-> ##AccReadLatency port_rdata == '0);
 
-  // the pass never reads a row that is still on its way to the ram
+  // no pass read hazard
   a_pass_no_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) pass_re |-> !pass_hazard);
   a_write_addr :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> int'(ram_waddr) < AccDepth);
 
-  // port read of a row still in the pass, by the stage it is in at the grant
+  // port reads hitting the pass
   c_read_row_in_s0 :
   cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit_s0);
   c_read_row_in_s1 :

@@ -58,7 +58,7 @@ module qh_acm_ctrl
     return result;
   endfunction
 
-  // 33 rows a slot, so the base is slot*32 + slot
+  // a slot has 33 rows, and its base is slot*32 + slot
   function automatic addr_t slot_base(slot_t slot);
     return (addr_t'(slot) << RowShift) + addr_t'(slot);
   endfunction
@@ -72,7 +72,7 @@ module qh_acm_ctrl
   snap_tags_t tags_q;
   logic [NumSlots-1:0] pending_q;
 
-  // lookahead on the lowest pending slot
+  // lowest pending slot lookahead
   logic next_valid_q;
   logic next_any_q;
   slot_t next_slot_q;
@@ -145,7 +145,8 @@ module qh_acm_ctrl
       && !(arm_q && arm_slot_q == next_slot_q);
   assign can_emit = !outstanding && !arm_q;
 
-  // rows then close: the close waits in the arm register for the last row's or
+  // the close after a slot's rows waits in the arm register for the last row's
+  // magnitude or
   assign work_then_close = work_tag_q.close && !work_tag_q.start && work_tag_q.valid;
   assign next_then_close = next_tag.close && !next_tag.start && next_tag.valid;
   assign arming = issue_fire && last_row && work_then_close;
@@ -187,7 +188,7 @@ module qh_acm_ctrl
 
       StateBegin: begin
         if (work_tag_q.close && work_tag_q.start && !closed_first_q) begin
-          // close of the old window before the start snapshot
+          // old window's close first
           emit_direct = can_emit;
         end else if (work_tag_q.close && !work_tag_q.start && !work_tag_q.valid) begin
           emit_direct = can_emit;
@@ -206,8 +207,8 @@ module qh_acm_ctrl
       end
 
       StateRows: begin
-        // The next slot is selected by state alone so that the window state
-        // update sees the late free checks only at its enable.
+        // the next slot is selected by state alone so that the window state update
+        // sees the late free checks only at its enable
         begin_slot = next_slot_q;
         begin_start = next_tag.start;
         begin_clipped = next_tag.clipped;
@@ -340,7 +341,7 @@ module qh_acm_ctrl
     end
   end
 
-  // close emission, one outstanding at a time
+  // close emission
   assign emit_armed = arm_q && arm_done_q && !outstanding;
   assign emit = emit_direct || emit_armed;
   assign emit_slot = emit_direct ? work_slot_q : arm_slot_q;

@@ -42,7 +42,7 @@ module qh_acm_entry
     end
   end
 
-  // s0: partial products
+  // s0 partial products
   always_ff @(posedge clk) begin
     product_q.re_re <= operand_a_q.re * operand_b_q.re;
     product_q.im_im <= operand_a_q.im * operand_b_q.im;
@@ -50,14 +50,14 @@ module qh_acm_entry
     product_q.re_im <= operand_a_q.re * operand_b_q.im;
   end
 
-  // s1: x_i * conj(x_j)
+  // s1 x_i * conj(x_j)
   always_ff @(posedge clk) begin
     pair_q.re <= PairWidth'(product_q.re_re) + PairWidth'(product_q.im_im);
     pair_q.im <= PairWidth'(product_q.im_re) - PairWidth'(product_q.re_im);
     acc_q <= acc;
   end
 
-  // s2: accumulate, or start from zero on a window's first snapshot
+  // s2 accumulate or first write
   always_ff @(posedge clk) begin
     if (write_only) begin
       sum_q.re <= CovWidth'(pair_q.re);
@@ -68,7 +68,7 @@ module qh_acm_entry
     end
   end
 
-  // s3: magnitude bits
+  // s3 magnitude bits
   assign sum = sum_q;
   assign magnitude = (sum_q.re[CovWidth-1] ? -sum_q.re : sum_q.re)
                    | (sum_q.im[CovWidth-1] ? -sum_q.im : sum_q.im);

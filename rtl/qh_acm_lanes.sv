@@ -35,7 +35,7 @@ module qh_acm_lanes
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [CovWidth-1:0] mag_t;
 
-  // row bookkeeping carried down the pipeline
+  // pipeline row tag
   typedef struct packed {
     addr_t addr;
     slot_t slot;
@@ -104,7 +104,7 @@ module qh_acm_lanes
     );
   end
 
-  // valid chain, held at s0 while a port read owns the ram
+  // valid chain with port stall
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid <= 1'b0;
@@ -134,11 +134,11 @@ module qh_acm_lanes
     s4_last <= s3_tag.last;
   end
 
-  // s0: accumulator read
+  // s0 accumulator read
   assign ram_re     = s0_valid && !stall && !s0_write_only;
   assign ram_raddr  = s0_tag.addr;
 
-  // s3: write back and magnitude or
+  // s3 write back, magnitude or
   assign ram_we     = s3_valid;
   assign ram_waddr  = s3_tag.addr;
   assign ram_wdata  = sum;
@@ -155,7 +155,7 @@ module qh_acm_lanes
     row_or_q <= row_or;
   end
 
-  // s4: or over the slot's rows
+  // s4 slot magnitude or
   always_ff @(posedge clk) begin
     if (s4_valid) begin
       run_or_q <= commit_or;

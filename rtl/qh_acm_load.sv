@@ -40,7 +40,7 @@ module qh_acm_load
   sample_t [NumInputs-1:0] next_q;
   sample_t [NumInputs-1:0] vector_q;
 
-  // one vector ahead of the pass
+  // prefetch one vector ahead
   assign start_load = !loading_q && !next_full_q && (return_valid_q == '0) && (todo_q != '0);
 
   always_ff @(posedge clk) begin

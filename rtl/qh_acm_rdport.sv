@@ -33,7 +33,7 @@ module qh_acm_rdport
 
   typedef logic [AddrWidth-1:0] addr_t;
 
-  // where the newest value of the row is when the ram read completes
+  // source of the newest row
   typedef enum logic [1:0] {
     SourceRam,
     SourceWriteNow,
@@ -62,7 +62,7 @@ module qh_acm_rdport
   read_t read_q;
   acc_row_t forward_q;
 
-  // the solver's readout wins over export
+  // solver readout before export
   assign bfp_gnt = rst_n && bfp_req;
   assign export_gnt = rst_n && export_req && !bfp_req;
   assign granted = bfp_gnt || export_gnt;
@@ -70,12 +70,11 @@ module qh_acm_rdport
   assign read_slot = bfp_req ? bfp_slot : export_slot;
   assign read_row = bfp_req ? bfp_row : export_row;
 
-  // 33 rows a slot, so the base is slot*32 + slot
+  // row address, slot*33 + row
   assign read_addr = (addr_t'(read_slot) << RowShift) + addr_t'(read_slot) + addr_t'(read_row);
 
-  // The ram is read in the cycle after the grant, so the pass stall comes
-  // from a flop and not from the requests. Zero and stale are taken at the
-  // grant.
+  // the ram is read the cycle after the grant to take the pass stall from a flop
+  // rather than from the requests, while zero and stale are sampled at the grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_q <= '0;
@@ -98,8 +97,8 @@ module qh_acm_rdport
   assign ram_re = request_q.valid;
   assign ram_raddr = request_addr_q;
 
-  // A row in S1 at the read was in S0 at the grant, so its ram copy from
-  // before the accumulation is returned and S1 is not compared.
+  // s1 is not compared because a row there at the read was in s0 at the grant,
+  // and its ram copy from before the accumulation is the one returned
   always_comb begin
     source = SourceRam;
     if (ahead1_valid && ahead1_addr == request_addr_q) begin

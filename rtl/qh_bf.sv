@@ -36,7 +36,7 @@ module qh_bf
   logic out_valid;
   out_beat_t out_beat;
 
-  // weight read in the beat's own cycle
+  // weight read with the beat
   assign wread.req = beat.valid;
   assign wread.channel = beat.channel;
   assign wread.beat = beat.beat;

@@ -11,7 +11,7 @@ module qh_bf_acc
     input beat_sum_t   [NumBeams-1:0] sum,
     input shift_word_t                sum_shift,
 
-    // channel sums, one beam pair a cycle
+    // channel sums by beam pair
     output logic            pair_valid,
     output logic            pair_first,
     output logic            pair_last,
@@ -50,7 +50,7 @@ module qh_bf_acc
 
   assign channel_done = sum_valid && sum_tag.beat == beat_t'(BeatsPerChannel - 1);
 
-  // serializer, pair 0 first, with beat 3's shift word
+  // serializer with beat 3 shift
   always_ff @(posedge clk) begin
     if (channel_done) begin
       ser_sum   <= acc_next;

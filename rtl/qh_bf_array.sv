@@ -10,13 +10,13 @@ module qh_bf_array
     input beat_tag_t  in_tag,
     input beat_data_t in_data,
 
-    // weight read return, WeightReadLatency cycles after the beat
+    // weight row return
     input logic        row_valid,
     input weight_row_t row,
     input shift_word_t shift,
     input logic        loaded,
 
-    // eight beam sums of the beat, ArrayLatency cycles after it
+    // beam sums per beat
     output logic                       sum_valid,
     output beat_tag_t                  sum_tag,
     output beat_sum_t   [NumBeams-1:0] sum,
@@ -46,8 +46,8 @@ module qh_bf_array
       .out  (data_at_row)
   );
 
-  // row register, zeroed when the channel is not loaded to keep stale ram
-  // contents out of the multipliers
+  // an unloaded channel's row is zeroed to keep stale ram contents out of the
+  // multipliers
   always_ff @(posedge clk) begin
     if (row_valid) begin
       row_q   <= loaded ? row : '0;
@@ -72,7 +72,7 @@ module qh_bf_array
     end
   end
 
-  // complex products, lane 8b + j is beam b and input j of the beat
+  // complex products per lane
   for (genvar n = 0; n < WeightsPerRow; n++) begin : g_lane
     qh_bf_cmac u_cmac (
         .clk        (clk),
@@ -86,7 +86,7 @@ module qh_bf_array
     );
   end
 
-  // sum over the eight inputs per beam
+  // per-beam input sum
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
     qh_bf_tree u_tree (
         .clk (clk),
@@ -95,7 +95,7 @@ module qh_bf_array
     );
   end
 
-  // beat tags and shift words alongside
+  // tag and shift delay
   qh_bf_delay #(
       .Width(1),
       .Depth(ArrayLatency),

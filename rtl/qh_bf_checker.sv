@@ -14,7 +14,7 @@ module qh_bf_checker
     input logic     wread_req,
     input logic     wread_rvalid,
 
-    // serializer
+    // pair serializer
     input logic                       channel_done,
     input logic [PairsPerChannel-1:0] ser_valid,
 
@@ -106,7 +106,7 @@ module qh_bf_checker
   ))
   else $error("qh_bf: weight row returned without a read");
 
-  // four pairs per channel, never overlapping
+  // no serializer overlap
   a_serializer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       channel_done |-> ser_valid[PairsPerChannel-1:1] == '0)
@@ -126,7 +126,7 @@ module qh_bf_checker
       in_valid && !in_first |-> spec_current != SpecIdle)
   else $error("qh_bf: beam pair outside a spectrum");
 
-  // pairs taken into the hold for the admitted spectrum
+  // pairs taken since admission
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken <= '0;
@@ -135,7 +135,7 @@ module qh_bf_checker
     end
   end
 
-  // what the admitted spectrum can still add never exceeds the free room
+  // admitted spectrum fits
   assign committed = (BeatCountWidth + 1)'(fifo_count) + (BeatCountWidth + 1)'(hold_valid) +
       (BeatCountWidth + 1)'(OutBeatsPerSpectrum) - (BeatCountWidth + 1)'(taken);
 
@@ -152,7 +152,7 @@ module qh_bf_checker
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty)
   else $error("qh_bf: fifo pop while empty");
 
-  // write side framing: a first beat opens, tlast closes, whole channels only
+  // write side framing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written <= '0;

@@ -22,14 +22,14 @@ module qh_bf_cmac
   logic signed [ProductWidth-1:0] k2;
   logic signed [ProductWidth-1:0] k3;
 
-  // multiplies
+  // three multiplies
   always_ff @(posedge clk) begin
     k1 <= ProductWidth'(sample_re) * ProductWidth'(weight_diff);
     k2 <= ProductWidth'(weight_re) * ProductWidth'(sample_diff);
     k3 <= ProductWidth'(weight_im) * ProductWidth'(sample_sum);
   end
 
-  // recombine
+  // recombine the products
   always_ff @(posedge clk) begin
     product.re <= LaneWidth'(k1) + LaneWidth'(k3);
     product.im <= LaneWidth'(k1) + LaneWidth'(k2);

@@ -17,7 +17,7 @@ module qh_bf_out
     output logic                        m_axis_tlast,
     output logic [AxisOutUserWidth-1:0] m_axis_tuser,
 
-    // events
+    // event pulses
     qh_bf_csr_if.bf csr
 );
 
@@ -53,8 +53,8 @@ module qh_bf_out
   logic mark_empty;
   logic read_terminator;
 
-  // the checker looks at the full flags and the queue count, the logic here
-  // relies on admission
+  // only the checker uses the full flags and the queue count, because admission
+  // keeps room in both fifos
   // verilator lint_off UNUSEDSIGNAL
   logic data_full;
   logic mark_full;
@@ -65,13 +65,12 @@ module qh_bf_out
   assign abort_admitted = abort && spec_state == SpecAdmitted;
   assign spec_current = abort ? SpecIdle : spec_state;
 
-  // the held beat leaves when the next one is known, when it ends its
-  // spectrum, or as the terminator of an aborted spectrum
+  // held beat push
   assign fifo_push = hold_valid && (in_valid || hold.last || abort_admitted);
 
   assign terminator = hold.last || abort_admitted;
 
-  // whole-spectrum admission, the held beat counted as used
+  // whole-spectrum admission
   assign start = in_valid && in_beat.first;
   assign admit = FifoCountWidth'(fifo_count + FifoCountWidth'(hold_valid)) <=
       FifoCountWidth'(AdmitLimit);
@@ -113,7 +112,7 @@ module qh_bf_out
     end
   end
 
-  // events
+  // event pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.drop <= 1'b0;
@@ -126,7 +125,7 @@ module qh_bf_out
     end
   end
 
-  // write side position and the open spectrum's drop flag
+  // write position and drop flag
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_index <= '0;
@@ -154,9 +153,8 @@ module qh_bf_out
       .count(fifo_count)
   );
 
-  // one entry per spectrum whose terminator is in the data fifo. An aborted
-  // spectrum has at least one channel, so its terminator is never a first
-  // beat and the entry can take the drop flag from open_drop.
+  // an aborted spectrum has at least one channel, so its terminator is never a
+  // first beat and its end entry can take the drop flag from open_drop
   assign mark_push = fifo_push && terminator;
   assign mark_in   = '{drop: open_drop, last_channel: write_index[OutIndexWidth-1:PairIndexWidth]};
 

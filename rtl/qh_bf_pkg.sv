@@ -10,7 +10,7 @@ package qh_bf_pkg;
   localparam int unsigned BeatSumWidth = LaneWidth + TreeLevels;
   localparam int unsigned PairsPerChannel = NumBeams / 2;
 
-  // pipeline stages, counted from the beat on the beat interface
+  // stages from the beat
   localparam int unsigned RowStage = WeightReadLatency + 1;
   localparam int unsigned OperandStage = RowStage + 1;
   localparam int unsigned LaneLatency = 2;
@@ -24,9 +24,9 @@ package qh_bf_pkg;
   localparam int unsigned OutIndexWidth = $clog2(OutBeatsPerSpectrum);
   localparam int unsigned PairIndexWidth = $clog2(PairsPerChannel);
 
-  // A spectrum is admitted only with count + hold <= AdmitLimit, and every
-  // spectrum in the fifo then, except the oldest, is whole and at least one
-  // channel long. At most 129 spectra can therefore have a beat in the fifo.
+  // admission needs count + hold <= AdmitLimit, and every spectrum in the fifo
+  // except the oldest is then whole and at least one channel long, which leaves
+  // at most 129 spectra with a beat in the fifo
   localparam int unsigned MarkDepth = (AdmitLimit - 1) / PairsPerChannel + 2;
   localparam int unsigned MarkCountWidth = $clog2(MarkDepth + 1);
 
@@ -49,21 +49,21 @@ package qh_bf_pkg;
     logic signed [BeamAccWidth-1:0] re;
   } beam_acc_t;
 
-  // what a beat carries down the array
+  // array beat tag
   typedef struct packed {
     beat_t beat;
     logic  first;
     logic  last;
   } beat_tag_t;
 
-  // one output beat before the hold, first and last of its spectrum
+  // output beat before the hold
   typedef struct packed {
     logic first;
     logic last;
     logic [AxisOutDataWidth-1:0] data;
   } out_beat_t;
 
-  // end of one spectrum in the fifo, and the drop flag of its first beat
+  // spectrum end and drop flag
   typedef struct packed {
     logic drop;
     channel_t last_channel;

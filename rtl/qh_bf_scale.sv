@@ -18,9 +18,9 @@ module qh_bf_scale
   localparam logic signed [BeamWidth-1:0] BeamMax = {1'b0, {(BeamWidth - 1) {1'b1}}};
   localparam logic signed [BeamWidth-1:0] BeamMin = {1'b1, {(BeamWidth - 1) {1'b0}}};
 
-  // round half up as floor(sum / 2^shift) plus bit shift-1 of the sum. The
-  // saturation test looks at the quotient alone, because adding the round
-  // bit to 32767, or to anything below -32768, gives the same clamped value.
+  // round half up is floor(sum / 2^shift) plus bit shift-1 of the sum, and the
+  // saturation test looks at the quotient alone because adding the round bit to
+  // 32767, or to anything below -32768, gives the same clamped value
   function automatic logic signed [BeamWidth-1:0] scale(input logic signed [BeamAccWidth-1:0] value,
                                                         input shift_t shift);
     logic signed [BeamAccWidth:0] extended;

@@ -7,7 +7,7 @@ module qh_bf_tree
     output beat_sum_t                     sum
 );
 
-  // one registered adder level per stage
+  // registered adder levels
   for (genvar level = 0; level <= TreeLevels; level++) begin : g_level
     localparam int unsigned Nodes = InputsPerBeat >> level;
     localparam int unsigned Width = LaneWidth + level;

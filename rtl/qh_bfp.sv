@@ -48,7 +48,7 @@ module qh_bfp
   logic trace_valid;
   logic [TraceWidth-1:0] trace;
 
-  // exponent of the latest close, taken by the next start
+  // latest close exponent
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       close_exponent_q <= '0;
@@ -62,7 +62,7 @@ module qh_bfp
   assign start = solve_req.start && !active_q;
   assign return_last = acc.rvalid && return_row_q == LastRow;
 
-  // readout
+  // row readout
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q       <= 1'b0;
@@ -112,7 +112,7 @@ module qh_bfp
   assign acc.row = req_row_q;
   assign solve_req.reading = reading_q && rst_n;
 
-  // mantissas
+  // mantissa conversion
   qh_bfp_convert u_convert (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -139,7 +139,7 @@ module qh_bfp
       .trace    (trace)
   );
 
-  // triangle
+  // triangle store
   qh_bfp_store u_store (
       .clk    (clk),
       .rst_n  (rst_n),

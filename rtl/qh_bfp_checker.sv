@@ -56,7 +56,7 @@ module qh_bfp_checker
     end
   end
 
-  // every part fits 18 bits after the shift
+  // parts fit after shift
   always_comb begin
     in_range = 1'b1;
     for (int k = 0; k < TriRowEntries; k++) begin
@@ -103,7 +103,7 @@ module qh_bfp_checker
   a_no_close_while_reading :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !reading);
 
-  // result
+  // matrix result
   a_matrix_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) matrix_valid |=> !matrix_valid);
   a_matrix_written :

@@ -12,7 +12,7 @@ module qh_bfp_convert
     output tri_row_t                    out_data
 );
 
-  // one guard bit below the mantissa carries the rounding
+  // one rounding guard bit
   localparam int unsigned GuardWidth = MantWidth + 1;
   localparam int unsigned WideWidth = CovWidth + 1;
   localparam logic signed [GuardWidth-1:0] GuardMax = {1'b0, {(GuardWidth - 1) {1'b1}}};
@@ -32,7 +32,7 @@ module qh_bfp_convert
     return wide[GuardWidth-1:0];
   endfunction
 
-  // round half up, saturating the one value that would carry out
+  // round half up, saturating
   function automatic logic signed [MantWidth-1:0] round(guard_t value);
     if (value == GuardMax) begin
       return MantMax;
@@ -57,7 +57,7 @@ module qh_bfp_convert
     end
   end
 
-  // shift
+  // exponent shift
   always_ff @(posedge clk) begin
     if (in_valid) begin
       row1_q <= in_row;
@@ -68,7 +68,7 @@ module qh_bfp_convert
     end
   end
 
-  // round
+  // mantissa round
   always_ff @(posedge clk) begin
     if (valid1_q) begin
       row2_q <= row1_q;

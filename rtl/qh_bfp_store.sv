@@ -11,7 +11,7 @@ module qh_bfp_store
     output tri_row_t     rd_data
 );
 
-  // rows 0 to 31 in the ram, the last row in flops
+  // last row in flops
   localparam int unsigned RamRows = TriRows - 1;
   localparam int unsigned RamAddrWidth = $clog2(RamRows);
   localparam tri_row_idx_t FlopRow = tri_row_idx_t'(RamRows);

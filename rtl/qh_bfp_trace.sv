@@ -14,8 +14,8 @@ module qh_bfp_trace
     output logic         [TraceWidth-1:0] trace
 );
 
-  // Diagonal parts are summed as separate 16-bit halves so that no adder
-  // in the tree or the accumulator is wider than 24 bits.
+  // diagonal parts are summed as separate 16-bit halves so that no adder in the
+  // tree or the accumulator is wider than 24 bits
   localparam int unsigned HalfWidth = CovWidth / 2;
   localparam int unsigned LevelCount = $clog2(TriRowEntries);
   localparam int unsigned SumWidth = HalfWidth + LevelCount;
@@ -29,7 +29,7 @@ module qh_bfp_trace
   logic [TriRowEntries-1:0][$clog2(NumInputs)-1:0] input_i;
   logic [TriRowEntries-1:0][$clog2(NumInputs)-1:0] input_j;
 
-  // heap order, node n sums nodes 2n and 2n+1, leaves from TriRowEntries up
+  // heap-ordered tree nodes
   low_t [2*TriRowEntries-1:1] low_q;
   high_t [2*TriRowEntries-1:1] high_q;
   logic [Depth-1:0] valid_q;
@@ -46,7 +46,7 @@ module qh_bfp_trace
       .input_j(input_j)
   );
 
-  // diagonal lanes of the row, then the tree
+  // diagonal lanes and tree
   always_ff @(posedge clk) begin
     for (int k = 0; k < TriRowEntries; k++) begin
       if (input_i[k] == input_j[k]) begin

@@ -45,7 +45,7 @@ module qh_mgs
   sfloat_t [VecCols-1:0] lambda;
   sfloat_t sigma;
 
-  // a closed window waits here until the projector has let go of the q file
+  // wait for projector release
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
@@ -128,7 +128,7 @@ module qh_mgs
       .hostrd    (hostrd)
   );
 
-  // result, then the hand-off to the projector
+  // result and projector hand-off
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_q <= 1'b0;

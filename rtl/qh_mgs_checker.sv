@@ -62,7 +62,7 @@ module qh_mgs_checker
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !vec_req && !subspace_valid && !solve_done && !host_rvalid);
 
-  // one solve at a time, and the q file stays with the projector until it is done
+  // one solve at a time
   a_close_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) matrix_valid |-> !pending && !busy);
   a_start_after_projector :
@@ -92,7 +92,7 @@ module qh_mgs_checker
   assert property (@(posedge clk) disable iff (!rst_n) subspace_valid |-> subspace_rank <= columns
       || (columns == '0 && subspace_rank <= rank_t'(1)));
 
-  // record values: every ranked column is kept, and dropped columns read zero
+  // record values
   a_rank_within_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       solve_done |-> (subspace_kept & ~solve_kept) == '0);
@@ -118,7 +118,7 @@ module qh_mgs_checker
       sigma.exp, exponent
   ) inside {[1 : 254]});
 
-  // host reads, one at a time, waiting for a free ram cycle
+  // host reads
   a_host_one :
   assert property (@(posedge clk) disable iff (!rst_n) host_req |-> !host_open_q);
   a_host_answer_owed :
@@ -126,11 +126,11 @@ module qh_mgs_checker
   a_host_yields :
   assert property (@(posedge clk) disable iff (!rst_n) host_go |-> !store_en);
 
-  // the newton sequence owns the scalar unit
+  // newton sequence alone
   a_newton_alone :
   assert property (@(posedge clk) disable iff (!rst_n) fpu_newton |-> !fpu_issue);
 
-  // a remap clears the slot's warm start, winning over a write in the same cycle
+  // remap clears warm start
   always_comb begin
     stale = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
@@ -141,7 +141,7 @@ module qh_mgs_checker
   a_remap_clears :
   assert property (@(posedge clk) disable iff (!rst_n) !stale);
 
-  // columns dropped by the collapse test in the Gram-Schmidt pass
+  // collapsed columns
   assign collapse = state == StTest && collapsed && !replacing;
 
   c_collapse_column0 :
@@ -165,7 +165,7 @@ module qh_mgs_checker
   c_rank4 :
   cover property (@(posedge clk) disable iff (!rst_n) subspace_valid && subspace_rank == rank_t'(4));
 
-  // warm start read at the start of a solve, and not kept because the slot was remapped
+  // warm start use
   c_warm_used :
   cover property (@(posedge clk) disable iff (!rst_n) state == StWarm && store_en);
   c_warm_refused :

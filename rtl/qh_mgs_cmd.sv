@@ -5,7 +5,7 @@ module qh_mgs_cmd
     input logic clk,
     input logic rst_n,
 
-    // sequencer
+    // sequencer state
     input mgs_state_e                       state,
     input logic        [   VecColWidth-1:0] col,
     input logic        [   VecColWidth-1:0] source,
@@ -18,12 +18,12 @@ module qh_mgs_cmd
     input logic        [FloatMantWidth-1:0] root_mant,
     input logic signed [ FloatExpWidth-1:0] root_exp,
 
-    // engine
+    // vector engine
     output logic     vec_req,
     output vec_cmd_t vec_cmd,
     input  logic     vec_rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // only values reach the coefficients and the store
+    // only the values are used
     input  vec_rsp_t vec_rsp,
     // verilator lint_on UNUSEDSIGNAL
     output logic     coef_valid,
@@ -63,7 +63,7 @@ module qh_mgs_cmd
   logic [VecCols-1:0][VecShiftWidth-1:0] coef_shift_q;
   logic [QstoreWordWidth-1:0] word_q;
 
-  // projection coefficients from a dot result
+  // projection coefficients
   assign coef_in_valid = state == StProjWait && vec_rsp_valid;
 
   qh_mgs_coef u_coef (

@@ -28,12 +28,12 @@ module qh_mgs_coef
     keep_t re;
   } keep_pair_t;
 
-  // keep one bit below the mantissa for the rounding
+  // guard bit for rounding
   function automatic keep_t keep(acc_part_t value, logic [CoefShiftWidth-1:0] shift);
     return shift == '0 ? keep_t'(value <<< 1) : keep_t'(value >>> (shift - 1'b1));
   endfunction
 
-  // only the largest kept value carries out of eighteen bits
+  // round and saturate
   function automatic part_t settle(keep_t value);
     if (value == KeepMax) begin
       return MantMax;

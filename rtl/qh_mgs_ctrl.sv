@@ -35,7 +35,7 @@ module qh_mgs_ctrl
     output logic                       valid_wr,
     output logic [        VecCols-1:0] valid_data,
 
-    // result
+    // solve result
     output logic                  done,
     output logic    [VecCols-1:0] rank_mask,
     output rank_t                 rank,
@@ -129,7 +129,7 @@ module qh_mgs_ctrl
       .store_wdata  (store_wdata)
   );
 
-  // masks over the columns in use
+  // column masks
   always_comb begin
     later_mask = '0;
     above_mask = '0;
@@ -158,7 +158,7 @@ module qh_mgs_ctrl
     end
   end
 
-  // sequence
+  // solve sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= StIdle;
@@ -218,7 +218,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // warm start, eight words a column
+        // warm start words
         StWarm: begin
           if (above_mask == '0) begin
             state_q <= StIter;
@@ -246,7 +246,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // one iteration: replace dropped columns, then R V
+        // replace dropped columns, then rv
         StIter: begin
           iter_q  <= iter_q + 1'b1;
           col_q   <= '0;
@@ -292,7 +292,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // projection of one column off another, or of the later columns off this one
+        // column projections
         StProjWait: begin
           if (vec_rsp_valid) begin
             state_q <= StProjCoef;
@@ -309,7 +309,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // norm, collapse test, reciprocal square root and scale
+        // normalize each column
         StNorm: begin
           if (!repl_q && col_q == '0) begin
             state_q <= StNormLimit;
@@ -382,7 +382,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // z = r v and the rayleigh quotients
+        // matvec and rayleigh quotients
         StMatvec: begin
           if (vec_gnt) begin
             state_q <= StMatvecWait;
@@ -423,7 +423,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // convergence
+        // convergence test
         StConv: begin
           if (sub_q < SubWidth'(2 * VecCols)) begin
             sub_q <= sub_q + 1'b1;
@@ -471,7 +471,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // kept columns become the next warm start
+        // store warm start
         StStore: begin
           if (store_left == '0) begin
             state_q <= StDone;
@@ -509,7 +509,7 @@ module qh_mgs_ctrl
     end
   end
 
-  // result
+  // warm-start valid write
   always_comb begin
     valid_wr   = 1'b0;
     valid_data = '0;

@@ -31,7 +31,7 @@ module qh_mgs_fpu
   typedef logic signed [FloatExpWidth-1:0] exp_t;
   typedef logic [FloatWideWidth-1:0] wide_t;
 
-  // newton step for y = 1/sqrt(f), h = f/2: y * (3/2 - h * y * y)
+  // newton step y * (3/2 - h * y * y) for y = 1/sqrt(f), with h = f/2
   typedef enum logic [1:0] {
     NewtonSquare = 2'd0,
     NewtonScale  = 2'd1,
@@ -124,7 +124,7 @@ module qh_mgs_fpu
       .seed (seed)
   );
 
-  // operand selection, the newton sequence first
+  // operand select, newton first
   always_comb begin
     go = in_valid && in_op != FpuRsqrt;
     op = in_op;
@@ -159,7 +159,7 @@ module qh_mgs_fpu
     end
   end
 
-  // stage 1: partial products, operand order, integer magnitude
+  // stage 1 partial products, order
   assign b_eff = op == FpuSub ? '{sign: !b.sign, exp: b.exp, mant: b.mant} : b;
   assign a_bigger = magnitude_key(a.exp, a.mant) >= magnitude_key(b_eff.exp, b_eff.mant);
   assign greater = a_bigger ? a : b_eff;
@@ -211,7 +211,7 @@ module qh_mgs_fpu
     end
   end
 
-  // stage 2: whole product, alignment
+  // stage 2 product and alignment
   assign gap = (FloatExpWidth + 1)'(greater_exp1_q) - (FloatExpWidth + 1)'(lesser_exp1_q);
   assign product = {high1_q, {LowWidth{1'b0}}} + ProductWidth'(low1_q);
   always_ff @(posedge clk) begin
@@ -226,7 +226,7 @@ module qh_mgs_fpu
     end
   end
 
-  // stage 3: sum
+  // stage 3 sum
   assign sum = subtract2_q ? SumWidth'(greater2_q) - SumWidth'(lesser2_q) :
       SumWidth'(greater2_q) + SumWidth'(lesser2_q);
   always_ff @(posedge clk) begin
@@ -240,7 +240,7 @@ module qh_mgs_fpu
     end
   end
 
-  // stage 4: leading zeros
+  // stage 4 leading zeros
   always_ff @(posedge clk) begin
     if (s3_q.valid) begin
       wide4_q  <= wide3_q;
@@ -248,7 +248,7 @@ module qh_mgs_fpu
     end
   end
 
-  // stage 5: normalize
+  // stage 5 normalize
   assign normalized = FloatMantWidth'((wide4_q << zeros4_q) >> (FloatWideWidth - FloatMantWidth));
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,7 +273,7 @@ module qh_mgs_fpu
     end
   end
 
-  // newton sequence: seed, then two rounds of four operations
+  // newton seed and two rounds
   assign newton_issue = newton_active_q && !newton_wait_q;
   assign newton_done = out_valid_q && out_internal_q && newton_step_q == NewtonUpdate
       && newton_round_q == StepWidth'(NewtonSteps - 1);

@@ -1,7 +1,7 @@
 package qh_mgs_pkg;
   import qh_pkg::*;
 
-  // scalar float: value = mant * 2^(exp - 17), mant[17] set unless the value is zero
+  // a scalar float is mant * 2^(exp - 17), with mant[17] set unless the value is zero
   localparam int unsigned FloatMantWidth = 18;
   localparam int unsigned FloatExpWidth = 10;
   localparam int unsigned FloatIntWidth = 40;
@@ -55,7 +55,7 @@ package qh_mgs_pkg;
   localparam int unsigned ScaleShiftBase = 4;
   localparam int unsigned WarmShift = 2;
 
-  // norm of a basis column in dot units: 32 elements of (2^14, 2^14)
+  // basis column norm in dot units, from 32 elements of (2^14, 2^14)
   localparam int signed BasisNormExp = 26;
   localparam int unsigned BasisPart = 1 << 14;
 
@@ -78,7 +78,7 @@ package qh_mgs_pkg;
 
   localparam reciprocal_table_t NoiseReciprocal = noise_reciprocals();
 
-  // order-preserving key of a magnitude, zero lowest
+  // order-preserving magnitude key
   function automatic logic [FloatExpWidth+FloatMantWidth:0] magnitude_key(
       logic signed [FloatExpWidth-1:0] exp, logic [FloatMantWidth-1:0] mant);
     return {mant != '0, ~exp[FloatExpWidth-1], exp[FloatExpWidth-2:0], mant};
@@ -104,12 +104,12 @@ package qh_mgs_pkg;
     return result;
   endfunction
 
-  // scalar register of column c above a base register
+  // column register index
   function automatic logic [RegWidth-1:0] reg_of(reg_e base, logic [VecColWidth-1:0] c);
     return base + RegWidth'(c);
   endfunction
 
-  // sequencer states and the counters its helpers share
+  // sequencer states and counters
   localparam int unsigned GroupCount = NumInputs / 4;
   localparam int unsigned GroupWidth = $clog2(GroupCount);
   localparam int unsigned SubWidth = 4;

@@ -4,7 +4,7 @@ module qh_mgs_qstore
     input logic clk,
     input logic rst_n,
 
-    // sequencer access, always served in its own cycle
+    // sequencer port, served at once
     input  logic                       seq_en,
     input  logic                       seq_we,
     input  logic [QstoreAddrWidth-1:0] seq_addr,
@@ -18,7 +18,7 @@ module qh_mgs_qstore
     output logic  [ VecCols-1:0] valid_bits,
     input  logic  [NumSlots-1:0] remap,
 
-    // host reads wait for a cycle the sequencer leaves free
+    // host reads in free cycles
     qh_hostrd_if.mem hostrd
 );
 
@@ -56,7 +56,7 @@ module qh_mgs_qstore
 
   assign seq_rdata = ram_rdata;
 
-  // host read window, one request at a time
+  // host read window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_pending_q <= 1'b0;

@@ -5,7 +5,7 @@ module qh_mgs_scalar
     input logic clk,
     input logic rst_n,
 
-    // sequencer
+    // sequencer state
     input mgs_state_e                   state,
     input logic                         start,
     input logic       [   SubWidth-1:0] sub,
@@ -29,7 +29,7 @@ module qh_mgs_scalar
     input vec_rsp_t vec_rsp,
     // verilator lint_on UNUSEDSIGNAL
 
-    // decisions
+    // solve decisions
     output logic                             idle,
     output logic                             collapsed,
     output logic                             converged,
@@ -94,7 +94,7 @@ module qh_mgs_scalar
       .out_result   (fpu_out)
   );
 
-  // parameters, and the engine results the scalars start from
+  // parameters and engine results
   always_ff @(posedge clk) begin
     if (state == StIdle && start) begin
       tolerance_q <= tolerance;
@@ -115,7 +115,7 @@ module qh_mgs_scalar
     end
   end
 
-  // collapse test and the scale factor of the column in hand
+  // collapse test and scale
   assign limit_exp = repl ? reg_q[RegBasisLimit].exp : reg_q[RegCollapseLimit].exp;
   assign limit_mant = repl ? reg_q[RegBasisLimit].mant : reg_q[RegCollapseLimit].mant;
   assign collapsed = reg_q[RegNorm].mant == '0 || magnitude_key(
@@ -133,7 +133,7 @@ module qh_mgs_scalar
   end
   assign result_sigma = reg_q[RegSigma];
 
-  // every kept column settled and none came back this iteration
+  // convergence over kept columns
   always_comb begin
     converged = |kept;
     for (int c = 0; c < VecCols; c++) begin

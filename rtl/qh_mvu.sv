@@ -12,7 +12,7 @@ module qh_mvu
   localparam int unsigned PortMgs = 0;
   localparam int unsigned PortProj = 1;
 
-  // sequencer
+  // sequencer signals
   logic [NumLanes-1:0] req;
   vec_cmd_t [NumLanes-1:0] cmd;
   logic [NumLanes-1:0] gnt;
@@ -49,7 +49,7 @@ module qh_mvu
   logic seq_port;
   logic tri_busy;
 
-  // datapath
+  // datapath signals
   tri_entry_t [NumLanes-1:0] entry;
   mant_t [NumLanes-1:0] v_data;
   mant_t [NumLanes-1:0] z_data;

@@ -45,9 +45,9 @@ module qh_mvu_checker
     return shift >= VecShiftWidth'(MinShift) && shift <= VecShiftWidth'(MaxShift);
   endfunction
 
-  // what the engine relies on in a command
+  // legal command
   // verilator lint_off UNUSEDSIGNAL
-  // scalars and data are free values
+  // scalars and data are unconstrained
   function automatic logic legal(vec_cmd_t cmd);
     logic ok;
     ok = cmd.op inside {VecMatvec, VecDot, VecAxpy, VecScale, VecXmq, VecLoad, VecRead};
@@ -121,7 +121,7 @@ module qh_mvu_checker
   a_proj_legal :
   assert property (@(posedge clk) disable iff (!rst_n) proj_gnt |-> proj_cmd_ok);
 
-  // one answer per answering command, in order
+  // answers in order
   a_mgs_answer_owed :
   assert property (@(posedge clk) disable iff (!rst_n) mgs_rsp_valid |-> mgs_outstanding_q != '0);
   a_proj_answer_owed :
@@ -133,7 +133,7 @@ module qh_mvu_checker
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(mgs_rsp_valid && proj_rsp_valid));
 
-  // triangle reads and the entry queues
+  // triangle reads and queues
   a_triangle_row :
   assert property (@(posedge clk) disable iff (!rst_n) tri_rd_en |-> tri_rd_row < tri_row_idx_t'(TriRows));
   a_triangle_in_matvec :
@@ -141,11 +141,11 @@ module qh_mvu_checker
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entries_ready);
 
-  // each vector file has one write port
+  // one write port per file
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_en && pair_en && load_to_z == pair_to_z));
 
-  // matvec writes only its own results and finishes in bounded time
+  // matvec isolation and bound
   a_matvec_alone :
   assert property (@(posedge clk) disable iff (!rst_n) norm_valid || renorm_busy |-> matvec_active && !pair_en);
   a_matvec_bounded :

@@ -19,14 +19,14 @@ module qh_mvu_datapath
     input mant_t      [NumLanes-1:0] v_data,
     input mant_t      [NumLanes-1:0] z_data,
 
-    // lanes
+    // lane operands
     output lane_ctl_t [NumLanes-1:0] lane_ctl,
     output mant_t     [NumLanes-1:0] operand_a,
     output mant_t     [NumLanes-1:0] operand_b,
     input  vec_acc_t  [NumLanes-1:0] lane_result,
     input  logic      [NumLanes-1:0] lane_busy,
 
-    // axpy (z) and scale (v) results
+    // axpy and scale results
     output logic                    pair_en,
     output logic                    pair_to_z,
     output logic  [VecColWidth-1:0] pair_col,
@@ -48,7 +48,7 @@ module qh_mvu_datapath
     input  logic      tri_busy,
     output logic      inflight,
 
-    // answers, port 0 is mgs and port 1 is proj
+    // answers, mgs on port 0
     input  logic                                  read_step,
     input  logic                                  read_half,
     input  logic                                  read_done,
@@ -108,7 +108,7 @@ module qh_mvu_datapath
   uop_meta_t last_meta;
   // verilator lint_on UNUSEDSIGNAL
 
-  // operands
+  // operand select
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       lane_ctl[lane] = seq_ctl[lane];
@@ -138,7 +138,7 @@ module qh_mvu_datapath
     end
   end
 
-  // micro-op tags and the third operand beside the lanes
+  // tags and third operand
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       meta_q <= '0;
@@ -174,9 +174,9 @@ module qh_mvu_datapath
     end
   end
 
-  // Result stage: lane sum (matvec, dot), difference (axpy, xmq) or pass (scale). The and-or
-  // select keeps yosys from sharing the adders behind one operand multiplexer, which would put
-  // the operation decode in front of the carry chain.
+  // the result select is an and-or so that yosys cannot share the adders behind
+  // one operand multiplexer, which would put the operation decode in front of the
+  // carry chain
   assign lane_sum.re = lane_result[0].re + lane_result[1].re;
   assign lane_sum.im = lane_result[0].im + lane_result[1].im;
 
@@ -213,8 +213,9 @@ module qh_mvu_datapath
   assign norm_in_row   = last_meta.elem;
   assign norm_in_value = result_q[0];
 
-  // Pending writes are registered from the micro-ops entering and moving down the pipeline, which
-  // equals a decode of the present stages but keeps that decode out of the grant path.
+  // pending writes are registered from the micro-ops entering and moving down the
+  // pipeline, which gives the same bits as a decode of the present stages but keeps
+  // that decode out of the grant path
   always_comb begin
     pend_v_next = written(seq_meta.valid, seq_meta.op, seq_meta.col, VecScale);
     pend_z_next = written(seq_meta.valid, seq_meta.op, seq_meta.col, VecAxpy);
@@ -242,7 +243,7 @@ module qh_mvu_datapath
     end
   end
 
-  // responses
+  // engine responses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_q <= '0;

@@ -5,7 +5,7 @@ module qh_mvu_file
     input logic clk,
     input logic rst_n,
 
-    // element pair reads for the lanes
+    // lane pair reads
     input  logic  [VecColWidth-1:0] v_col,
     input  logic  [  PairWidth-1:0] v_pair,
     output mant_t [   NumLanes-1:0] v_data,
@@ -20,14 +20,14 @@ module qh_mvu_file
     input logic  [VecChunkWidth-1:0] load_group,
     input mant_t [     GroupLen-1:0] load_data,
 
-    // results of axpy (z) and scale (v)
+    // axpy and scale results
     input logic                    pair_en,
     input logic                    pair_to_z,
     input logic  [VecColWidth-1:0] pair_col,
     input logic  [  PairWidth-1:0] pair_index,
     input mant_t [   NumLanes-1:0] pair_data,
 
-    // matvec results, one element at a time
+    // matvec results
     input logic                           mv_start,
     input col_mask_t                      mv_mask,
     input logic                           norm_en,
@@ -37,7 +37,7 @@ module qh_mvu_file
     input logic      [ElemShiftWidth-1:0] norm_shift,
     input logic      [      MagWidth-1:0] norm_mag,
 
-    // renormalization reads the pair at z_col, z_pair
+    // renormalization, on the z port
     input  logic                             renorm_en,
     output logic                             renorm_busy,
     output logic [VecCols-1:0][MagWidth-1:0] column_mag
@@ -54,14 +54,14 @@ module qh_mvu_file
   typedef logic signed [MantWidth-1:0] part_t;
   typedef logic signed [KeepWidth-1:0] keep_t;
 
-  // one element's move from its own shift to the column's
+  // element shift to column shift
   typedef struct packed {
     logic  round;
     keep_t re;
     keep_t im;
   } moved_t;
 
-  // each file has one write port of four elements
+  // four-element write port
   typedef struct packed {
     logic                   en;
     logic [VecColWidth-1:0] col;
@@ -87,7 +87,7 @@ module qh_mvu_file
     return part_t'(round ? ((KeepWidth + 1)'(value) + RoundOne) >>> 1 : (KeepWidth + 1)'(value));
   endfunction
 
-  // a pair write lands in one half of its group
+  // pair write into half group
   function automatic group_write_t pair_write(
       logic [VecColWidth-1:0] col, logic [PairWidth-1:0] index, mant_t [NumLanes-1:0] data);
     group_write_t write;
@@ -101,7 +101,7 @@ module qh_mvu_file
     return write;
   endfunction
 
-  // one-hot slot select, then an and-or tree over the pairs
+  // one-hot and-or pair read
   function automatic mant_t [NumLanes-1:0] read_pair(mant_t [VecCols-1:0][NumInputs-1:0] file,
                                                      logic [VecColWidth-1:0] col,
                                                      logic [PairWidth-1:0] pair);
@@ -141,11 +141,11 @@ module qh_mvu_file
   group_write_t v_write;
   group_write_t z_write;
 
-  // reads
+  // pair reads
   assign v_data = read_pair(v_q, v_col, v_pair);
   assign z_data = read_pair(z_q, z_col, z_pair);
 
-  // renormalization: the column's largest element lands in the top octave below 2^16
+  // renormalization puts the column's largest element in the top octave below 2^16
   always_comb begin
     elem_shift = '0;
     for (int p = 0; p < ElemPairs; p++) begin
@@ -191,7 +191,7 @@ module qh_mvu_file
 
   assign renorm_busy = renorm1_q || renorm2_q;
 
-  // column magnitudes of the matvec in progress
+  // matvec column magnitudes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mag_q <= '0;
@@ -208,7 +208,7 @@ module qh_mvu_file
 
   assign column_mag = mag_q;
 
-  // write ports, at most one source each per cycle
+  // write port select
   always_comb begin
     v_write = '0;
     z_write = '0;

@@ -40,7 +40,7 @@ module qh_mvu_lane
     acc_part_t ir;
   } scaled_set_t;
 
-  // radix-4 booth digit: -2, -1, 0, +1 or +2
+  // radix-4 booth digit
   typedef struct packed {
     logic neg;
     logic two;
@@ -61,14 +61,14 @@ module qh_mvu_lane
     return result;
   endfunction
 
-  // row of one digit, inverted for a negative digit whose +1 is added separately
+  // booth partial product row
   function automatic row_t booth_row(part_t a, digit_t digit);
     row_t magnitude;
     magnitude = digit.one ? row_t'(a) : digit.two ? row_t'(a) <<< 1 : '0;
     return digit.neg ? ~magnitude : magnitude;
   endfunction
 
-  // half of the last kept bit, decoded a stage ahead
+  // round bit, decoded early
   function automatic round_bit_t round_bit(logic [VecShiftWidth-1:0] shift);
     if (shift == '0) begin
       return '0;
@@ -84,8 +84,8 @@ module qh_mvu_lane
     return result;
   endfunction
 
-  // Booth rows of a * b and the +1 of the negative digits, reduced to carry-save form in five
-  // levels of full adders. The carry-propagate add waits for the next stage.
+  // the booth rows are reduced to carry-save form in five full-adder levels, and
+  // the carry-propagate add is left to the next stage
   function automatic carry_save_t booth_mul(part_t a, recoded_t b);
     product_t [RowCount-1:0] rows;
     carry_save_t [6:0] level;
@@ -132,7 +132,7 @@ module qh_mvu_lane
   vec_acc_t sum;
   logic forward;
 
-  // control
+  // control pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl1_q <= '0;
@@ -171,7 +171,7 @@ module qh_mvu_lane
     scaled3_q.ir <= scale_down(partial2_q.ir, round_bit2_q, ctl2_q.shift);
   end
 
-  // complex product, conj selects conj(a) * b
+  // complex product and conjugate
   always_ff @(posedge clk) begin
     if (ctl3_q.conj) begin
       complex4_q.re <= scaled3_q.rr + scaled3_q.ii;
@@ -182,8 +182,9 @@ module qh_mvu_lane
     end
   end
 
-  // The accumulator of a tag is selected a cycle ahead, and the sum being written is forwarded
-  // when the next micro-op uses the same tag, to keep the tag select out of the adder's cycle.
+  // the accumulator of a tag is selected a cycle ahead, and the sum being written
+  // is forwarded when the next micro-op uses the same tag, to keep the tag select
+  // out of the adder's cycle
   assign forward = ctl4_q.valid && ctl4_q.accumulate && ctl4_q.tag == ctl3_q.tag;
 
   always_ff @(posedge clk) begin

@@ -27,7 +27,7 @@ module qh_mvu_norm
   typedef logic signed [KeepWidth-1:0] keep_t;
   typedef logic signed [MantWidth-1:0] part_t;
 
-  // shift by one less than the count, the last bit rounds
+  // pre-shift, keeping a round bit
   function automatic keep_t pre_shift(acc_part_t value, logic [ElemShiftWidth-1:0] shift);
     return keep_t'(shift == '0 ? value : value >>> (shift - 1'b1));
   endfunction
@@ -36,7 +36,7 @@ module qh_mvu_norm
     if (shift == '0) begin
       return value[MantWidth-1:0];
     end
-    // only the largest value carries out of eighteen bits
+    // top value saturates
     if (value == KeepMax) begin
       return part_t'(RoundMax);
     end
@@ -77,7 +77,7 @@ module qh_mvu_norm
     end
   end
 
-  // magnitude
+  // magnitude bits
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -103,7 +103,7 @@ module qh_mvu_norm
     end
   end
 
-  // round
+  // round to mantissa
   always_ff @(posedge clk) begin
     if (valid2_q) begin
       col3_q     <= col2_q;

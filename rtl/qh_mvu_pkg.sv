@@ -13,7 +13,7 @@ package qh_mvu_pkg;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned BoothDigits = MantWidth / 2;
 
-  // product shifts fixed by the engine
+  // fixed product shifts
   localparam int unsigned MatvecShift = 6;
   localparam int unsigned DotShift = 8;
   localparam int unsigned VecFracBits = 16;
@@ -30,7 +30,7 @@ package qh_mvu_pkg;
   localparam int unsigned TriIndexWidth = $clog2(TriEntries);
   localparam int unsigned TriLaneWidth = $clog2(TriRowEntries);
 
-  // pipeline: issue, five lane stages, then the result stage
+  // issue, five lane stages, result
   localparam int unsigned LaneLatency = 5;
   localparam int unsigned MetaStages = LaneLatency + 1;
 
@@ -54,7 +54,7 @@ package qh_mvu_pkg;
     SrcCData = 2'd2
   } src_c_e;
 
-  // the same for both lanes of a micro-op
+  // shared lane control
   typedef struct packed {
     logic valid;
     logic conj;
@@ -64,7 +64,7 @@ package qh_mvu_pkg;
     logic first;
   } lane_ctl_t;
 
-  // rides beside the lanes to the result stage
+  // metadata beside the lanes
   typedef struct packed {
     logic valid;
     vec_op_e op;

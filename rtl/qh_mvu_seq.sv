@@ -5,7 +5,7 @@ module qh_mvu_seq
     input logic clk,
     input logic rst_n,
 
-    // commands, port 0 is mgs and port 1 is proj
+    // commands, mgs on port 0
     input  logic     [NumLanes-1:0] req,
     input  vec_cmd_t [NumLanes-1:0] cmd,
     output logic     [NumLanes-1:0] gnt,
@@ -23,7 +23,7 @@ module qh_mvu_seq
     output logic      mv_start,
     output col_mask_t mv_mask,
 
-    // micro-op
+    // micro-op out
     output lane_ctl_t [   NumLanes-1:0] lane_ctl,
     output uop_meta_t                   meta,
     output src_a_e                      src_a,
@@ -107,7 +107,7 @@ module qh_mvu_seq
   logic [VecElemWidth-1:0] elem;
   logic [PairWidth-1:0] chunk_pair;
 
-  // set bits of a mask in ascending order
+  // mask to column list
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
     col_list_t   list;
     int unsigned count;
@@ -142,7 +142,7 @@ module qh_mvu_seq
   assign gnt[0] = rst_n && accept && !take_port;
   assign gnt[1] = rst_n && accept && take_port;
 
-  // columns a command reads and writes, registered with it
+  // registered read and write columns
   always_comb begin
     reads_v  = '0;
     reads_z  = '0;
@@ -248,7 +248,7 @@ module qh_mvu_seq
   // a load shares its file's write port with pair results and waits while one is written
   assign load_en = state_q == SeqRun && cmd_q.op == VecLoad && clear && !load_blocked;
 
-  // a read takes its four elements as two pairs on the lane port
+  // read as two lane pairs
   assign read_step = state_q == SeqRun && cmd_q.op == VecRead && clear;
   assign read_half = pair_q[0];
   assign read_done = read_step && read_half;

@@ -20,7 +20,7 @@ module qh_mvu_tri
   typedef logic [TriIndexWidth-1:0] tri_index_t;
   typedef logic [NumInputs-1:0][TriIndexWidth-1:0] base_table_t;
 
-  // index of entry (i, i), the first of row i
+  // row start index table
   function automatic base_table_t base_table();
     base_table_t table_value;
     for (int unsigned i = 0; i < NumInputs; i++) begin
@@ -31,7 +31,7 @@ module qh_mvu_tri
 
   localparam base_table_t RowBase = base_table();
 
-  // which lane entry and conjugation travel with each read
+  // per-read lane and conjugation
   typedef struct packed {
     logic valid;
     logic lane;
@@ -76,7 +76,7 @@ module qh_mvu_tri
   assign low = below ? column : row_q;
   assign span = below ? row_q - column : column - row_q;
 
-  // the index a cycle later, from the row's first entry
+  // registered entry index
   assign index = RowBase[address_low_q] + tri_index_t'(address_span_q);
 
   assign can_read = active_q && credit_q[lane_q] != CreditWidth'(EntryFifoDepth);

@@ -11,7 +11,7 @@ package qh_pkg;
   localparam int unsigned WeightsPerRow = NumBeams * InputsPerBeat;
   localparam int unsigned MaxRank = 4;
 
-  // covariance triangle, 528 entries packed row-major over i <= j
+  // covariance upper triangle
   localparam int unsigned TriEntries = NumInputs * (NumInputs + 1) / 2;
   localparam int unsigned TriRowEntries = 16;
   localparam int unsigned TriRows = TriEntries / TriRowEntries;
@@ -50,7 +50,7 @@ package qh_pkg;
   localparam int unsigned AxiIdWidth = 4;
   localparam int unsigned AxiMaxBurst = 16;
 
-  // host read windows, word addressed within each owner
+  // host read windows
   localparam int unsigned WstoreHostAddrWidth = 17;
   localparam int unsigned QstoreHostAddrWidth = 12;
 
@@ -58,7 +58,7 @@ package qh_pkg;
   localparam int unsigned OutFifoDepth = 1536;
   localparam int unsigned OutBeatsPerSpectrum = NumChannels * NumBeams / 2;
 
-  // fixed read latencies across unit boundaries, request cycle to data cycle
+  // read latencies, request to data
   localparam int unsigned WeightReadLatency = 3;
   localparam int unsigned SnapReadLatency = 2;
   localparam int unsigned AccReadLatency = 2;
@@ -105,19 +105,19 @@ package qh_pkg;
     logic signed [WarmWidth-1:0] re;
   } warm_t;
 
-  // sample j of a beat sits at bits [16j+15:16j]
+  // sample j at [16j+15:16j]
   typedef sample_t [InputsPerBeat-1:0] beat_data_t;
 
   // weight of beam b for input j of the beat at index b*8 + j
   typedef weight_t [WeightsPerRow-1:0] weight_row_t;
 
-  // shift of beam b at bits [4b+3:4b]
+  // beam b shift at [4b+3:4b]
   typedef shift_t [NumBeams-1:0] shift_word_t;
 
   typedef cov_t [TriRowEntries-1:0] acc_row_t;
   typedef mant_t [TriRowEntries-1:0] tri_row_t;
 
-  // per-slot tags of a snapshot half
+  // snapshot half tags
   typedef struct packed {
     logic valid;
     logic clipped;
@@ -128,7 +128,7 @@ package qh_pkg;
 
   typedef snap_tag_t [NumSlots-1:0] snap_tags_t;
 
-  // what the acm reports with a window close
+  // window close report
   typedef struct packed {
     slot_t slot;
     gen_t gen;
@@ -137,7 +137,7 @@ package qh_pkg;
     logic [CovWidth-1:0] mag_or;
   } close_info_t;
 
-  // solver parameters, sampled when a solve starts
+  // solver parameters per solve
   typedef struct packed {
     logic [RankWidth-1:0] columns;
     logic [7:0] max_iter;
@@ -146,7 +146,7 @@ package qh_pkg;
     logic [15:0] alpha;
   } solver_cfg_t;
 
-  // one solve as it moves from sched through bfp, mgs and proj
+  // solve job
   typedef struct packed {
     slot_t slot;
     gen_t gen;
@@ -163,7 +163,7 @@ package qh_pkg;
     FrameErrChannel = 2'd3
   } frame_err_e;
 
-  // solve outcomes at a window close
+  // window close outcomes
   typedef enum logic [2:0] {
     OutcomeSolved = 3'd0,
     OutcomeUnmapped = 3'd1,
@@ -172,12 +172,12 @@ package qh_pkg;
     OutcomeOverrun = 3'd4
   } outcome_e;
 
-  // upper-triangle entry n = (i, j) with i <= j, row-major
+  // row-major upper-triangle index
   function automatic int unsigned tri_index(int unsigned i, int unsigned j);
     return (i * (2 * NumInputs + 1 - i)) / 2 + (j - i);
   endfunction
 
-  // solver: vector engine commands and results
+  // vector engine commands and results
 
   localparam int unsigned VecCols = MaxRank;
   localparam int unsigned VecColWidth = $clog2(VecCols);
@@ -188,7 +188,8 @@ package qh_pkg;
   localparam int unsigned VecShiftWidth = 5;
   localparam int unsigned VecExpWidth = 7;
 
-  // warm-start store: word {slot, column, element / 4}, four elements of 16+16
+  // warm-start store words at {slot, column, element / 4}, each holding four
+  // elements of 16+16
   localparam int unsigned QstoreDepth = NumSlots * MaxRank * NumInputs / 4;
   localparam int unsigned QstoreAddrWidth = $clog2(QstoreDepth);
   localparam int unsigned QstoreWordWidth = 4 * 2 * WarmWidth;
@@ -208,7 +209,7 @@ package qh_pkg;
     logic signed [VecAccWidth-1:0] re;
   } vec_acc_t;
 
-  // per-operation field use is given in the solver unit document
+  // vector engine command
   typedef struct packed {
     vec_op_e op;
     logic [VecCols-1:0] mask;
@@ -229,7 +230,7 @@ package qh_pkg;
     logic [VecCols-1:0] zero;
   } vec_rsp_t;
 
-  // statistics record, beats of 64 bits
+  // 64-bit statistics record beats
   localparam int unsigned StatsBeats = 159;
   localparam int unsigned StatsBeatWidth = $clog2(StatsBeats);
   localparam int unsigned StatsCounterBeat = 1;
@@ -252,7 +253,7 @@ package qh_pkg;
     logic [Binary32FracWidth-1:0] frac;
   } binary32_t;
 
-  // bits needed beside the sign: the smallest n with -2^n <= x < 2^n for both parts
+  // magnitude bits beside the sign, the smallest n with -2^n <= x < 2^n for both parts
   localparam int unsigned VecMagWidth = 6;
 
   function automatic logic [VecMagWidth-1:0] vec_magnitude_bits(vec_acc_t value);

@@ -71,7 +71,7 @@ module qh_proj
     return value[CoefWidth-1] ? ~value : value;
   endfunction
 
-  // keep one bit below the mantissa, then round; only the largest kept value carries out
+  // keep one round bit
   function automatic coef_part_t keep(coef_part_t value, logic [CoefShiftWidth-1:0] shift);
     return shift == '0 ? value <<< 1 : value >>> (shift - 1'b1);
   endfunction
@@ -125,7 +125,7 @@ module qh_proj
   assign issue_last = cmd_valid_q && cmd_last_q && vec.gnt;
   assign pass_rsp_done = rsp_count_q == '0 && state_q == PDrain;
 
-  // a beam's coefficient shift from its largest coefficient part
+  // beam coefficient shift
   always_comb begin
     logic [CoefWidth-1:0] folded;
     logic [ MagWidth-1:0] mag;
@@ -137,7 +137,7 @@ module qh_proj
     normal_shift = mag > MagWidth'(MantWidth - 1) ? CoefShiftWidth'(mag - MagWidth'(MantWidth - 1)) : '0;
   end
 
-  // sequence
+  // projection sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q  <= PIdle;
@@ -172,7 +172,7 @@ module qh_proj
           end
         end
 
-        // one quiescent row, then a command per beam
+        // quiescent row, then beams
         PRead: begin
           if (wproj.q_gnt) begin
             state_q <= PData;
@@ -261,7 +261,7 @@ module qh_proj
     end
   end
 
-  // quiescent row, its beams replaced by projected weights in the last pass
+  // row with projected beams
   always_ff @(posedge clk) begin
     if (state_q == PData && wproj.q_rvalid) begin
       row_q <= wproj.q_rdata;
@@ -272,7 +272,7 @@ module qh_proj
     end
   end
 
-  // responses of a pass arrive in order, eight a row
+  // in-order responses, eight a row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_count_q <= '0;
@@ -289,7 +289,7 @@ module qh_proj
     end
   end
 
-  // coefficient sums over the four rows, then a shift per beam
+  // coefficient sums over rows
   always_ff @(posedge clk) begin
     if (state_q == PLock) begin
       coef_q <= '0;
@@ -317,7 +317,7 @@ module qh_proj
     end
   end
 
-  // largest part of each projected beam
+  // projected beam peaks
   always_comb begin
     row_peak = '0;
     for (int j = 0; j < VecDataLen; j++) begin
@@ -334,7 +334,8 @@ module qh_proj
     end
   end
 
-  // power of two per beam and the shift that follows it, clamped to 0..15, one step a cycle
+  // the power of two and the shift of each beam take one step a cycle, with the
+  // shift clamped to 0..15
   always_ff @(posedge clk) begin
     if (state_q == PShift) begin
       for (int b = 0; b < NumBeams; b++) begin
@@ -373,7 +374,7 @@ module qh_proj
       .out_saturated(quant_saturated)
   );
 
-  // vector commands, one per beam of the row
+  // per-beam vector commands
   always_comb begin
     cmd_next = '0;
     cmd_next.op = pass_q == PassCoef ? VecDot : VecXmq;

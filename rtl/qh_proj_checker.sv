@@ -104,7 +104,7 @@ module qh_proj_checker
       vec_cmd
   ));
 
-  // the lock covers every quiescent read and is gone before the commit
+  // lock around quiescent reads
   a_read_locked :
   assert property (@(posedge clk) disable iff (!rst_n) q_req |-> locked_q);
   a_row_owed :
@@ -119,7 +119,7 @@ module qh_proj_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       unlock |-> reads_q == '0 || reads_q == ReadCountWidth'(Passes * BeatsPerChannel));
 
-  // commit
+  // commit request
   a_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) commit_req |=> !commit_req);
   a_commit_once :

@@ -25,7 +25,7 @@ module qh_proj_quant
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic signed [WeightWidth-1:0] weight_part_t;
 
-  // shift right by one less than the count, or left when the count is not positive
+  // shift, keeping one round bit
   function automatic wide_t move(wide_t value, logic signed [ShiftCountWidth-1:0] shift);
     if (shift > 0) begin
       return value >>> (shift - 1);
@@ -33,7 +33,7 @@ module qh_proj_quant
     return value <<< (-shift);
   endfunction
 
-  // round half up and saturate, the limits taken before the rounding add
+  // round half up and saturate, comparing the limits before the rounding add
   function automatic weight_part_t settle(wide_t value, logic round, output logic saturated);
     logic high;
     logic low;
@@ -65,7 +65,7 @@ module qh_proj_quant
     end
   end
 
-  // align
+  // alignment shift
   always_ff @(posedge clk) begin
     if (in_valid) begin
       beam1_q  <= in_beam;

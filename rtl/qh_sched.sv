@@ -64,7 +64,7 @@ module qh_sched
       .spectrum     (spectrum)
   );
 
-  // close policy, solve and failure counts
+  // close policy signals
   logic                    close_done;
   logic                    solve_start;
   logic                    outcome_valid;
@@ -138,7 +138,7 @@ module qh_sched
     ;
   endfunction
 
-  // host read, one cycle behind status_slot
+  // status read, one cycle late
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.status_word <= '0;
@@ -147,8 +147,8 @@ module qh_sched
     end
   end
 
-  // Take the record's copy a cycle after the capture strobe, because the
-  // latched bank bits of the new spectrum settle only at the end of that cycle.
+  // the record's copy is taken a cycle after the capture strobe, because the
+  // latched bank bits of the new spectrum settle only at the end of that cycle
   logic stats_capture_q;
   logic [NumSlots-1:0][31:0] status_snapshot;
   logic [31:0] spectrum_snapshot;

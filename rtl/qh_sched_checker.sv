@@ -37,7 +37,7 @@ module qh_sched_checker
   localparam int unsigned StatusUseProjected = 1;
   localparam int unsigned StatusActiveBank = 7;
 
-  // closes still waiting for their release
+  // unreleased closes
   logic [OwedWidth-1:0] owed;
   logic [         15:0] owed_age;
 
@@ -55,14 +55,14 @@ module qh_sched_checker
     end
   end
 
-  // every close gets one outcome in the next cycle
+  // one outcome per close
   close_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
     close_valid |=> outcome_valid && outcome_slot == $past(
       close_slot
   ));
 
-  // release only what was closed, and within a bound
+  // bounded release of closes
   done_owed :
   assert property (@(posedge clk) disable iff (!rst_n) close_done |-> owed != '0);
 
@@ -99,7 +99,7 @@ module qh_sched_checker
   revert_with_stale :
   assert property (@(posedge clk) disable iff (!rst_n) (revert != '0) == stale);
 
-  // bank bits of the status word as latched in the cycle of its index
+  // status word bank bits
   logic status_valid;
   logic status_use;
   logic status_bank;
@@ -115,7 +115,7 @@ module qh_sched_checker
       status_valid |-> status_word[StatusActiveBank] == status_bank &&
       status_word[StatusUseProjected] == status_use);
 
-  // marks
+  // slot marks
   for (genvar s = 0; s < NumSlots; s++) begin : g_mark
     start_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -144,7 +144,7 @@ module qh_sched_checker
     ));
   end
 
-  // spectrum number: zero at a restart, one more at every later boundary, held otherwise
+  // spectrum number
   spectrum_restart :
   assert property (@(posedge clk) disable iff (!rst_n) restart |=> spectrum == '0);
   spectrum_advance :

@@ -4,7 +4,7 @@ module qh_sched_close
     input logic clk,
     input logic rst_n,
 
-    // settings
+    // policy settings
     input snap_count_t       clip_limit,
     input logic        [3:0] stale_limit,
     input solver_cfg_t       solver_cfg,
@@ -23,7 +23,7 @@ module qh_sched_close
     input logic     [NumSlots-1:0] remap,
     input logic     [NumSlots-1:0] closing_short,
 
-    // solve
+    // solve request
     output logic       solve_start,
     output solve_job_t solve_job,
     input  logic       solve_reading,
@@ -81,7 +81,7 @@ module qh_sched_close
 
   assign solve_now = close_valid && decision == OutcomeSolved;
 
-  // solve request and busy until the commit is decided
+  // solve request and busy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       solve_start <= 1'b0;
@@ -110,7 +110,7 @@ module qh_sched_close
     end
   end
 
-  // the solved close is released once the solver has read its rows
+  // release after solver readout
   read_state_e read_state;
   done_count_t done_before;
   done_count_t done_after;
@@ -132,7 +132,7 @@ module qh_sched_close
     end
   end
 
-  // release order follows close order; closes behind a solve wait for it
+  // closes are released in order, and those behind a solve wait for it
 
   assign solve_waiting = read_state != ReadIdle;
   assign release_solve = read_state == ReadFinished && done_before == '0;
@@ -169,8 +169,8 @@ module qh_sched_close
     end
   end
 
-  // consecutive failures; a remap wins over an outcome in the same cycle,
-  // an applied commit is taken before it
+  // consecutive failures, where a remap wins over an outcome in the same cycle
+  // and an applied commit clears the count before the outcome is added
   logic [NumSlots-1:0] commit_clear;
   logic                raise;
   logic [         3:0] fail_base;

@@ -16,13 +16,13 @@ interface qh_sched_csr_if;
   logic stale;
   slot_t stale_slot;
 
-  // a solve is in flight, from its start until its commit is applied or discarded
+  // solve start to commit outcome
   logic solver_busy;
 
   slot_t status_slot;
   logic [31:0] status_word;
 
-  // slot status and spectrum number as captured for a statistics record
+  // statistics record capture
   logic stats_capture;
   slot_t stats_slot;
   logic [31:0] stats_status;

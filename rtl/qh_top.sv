@@ -179,7 +179,7 @@ module qh_top
       .triangle(triangle)
   );
 
-  // solver
+  // solver units
   qh_mvu u_mvu (
       .clk     (clk),
       .rst_n   (rst_n),

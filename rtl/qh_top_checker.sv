@@ -44,8 +44,8 @@ module qh_top_checker
 
   localparam logic [FifoCountWidth-1:0] FillAtLimit = FifoCountWidth'(AdmitLimit);
 
-  // a short outcome is split by the remap that caused it: inside the window, or
-  // after its last spectrum and before the close
+  // a short outcome is split by where its remap fell, inside the window or
+  // between its last spectrum and the close
   typedef enum logic [2:0] {
     KindSolved,
     KindUnmapped,
@@ -103,7 +103,7 @@ module qh_top_checker
   c_close_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && kind == KindOverrun);
 
-  // consecutive closes of the block, any slots
+  // consecutive closes, any slots
   c_solved_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindSolved && kind == KindSolved);
@@ -218,14 +218,14 @@ module qh_top_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindOverrun && kind == KindOverrun);
 
-  // marks
+  // pending marks
   c_close_start_pending :
   cover property (@(posedge clk) disable iff (!rst_n) (mark_start & mark_close) != '0);
   c_close_start_carried :
   cover property (@(posedge clk) disable iff (!rst_n)
       mark_handover && (carried_start & carried_close) != '0);
 
-  // remap boundary against the solve of the same slot
+  // remap against same-slot solve
   c_remap_solve :
   cover property (@(posedge clk) disable iff (!rst_n)
       remap[solve_slot] && solver_busy && !proj_busy);
@@ -235,7 +235,7 @@ module qh_top_checker
   c_remap_commit_pending :
   cover property (@(posedge clk) disable iff (!rst_n) remap[commit_slot] && commit_pending);
 
-  // commit pending under drops and aborts
+  // pending commit under drops
   c_drop_commit_pending :
   cover property (@(posedge clk) disable iff (!rst_n) spec_state == SpecRefused && commit_pending);
   c_abort_sos_commit_pending :

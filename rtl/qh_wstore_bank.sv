@@ -4,7 +4,7 @@ module qh_wstore_bank
     input logic clk,
     input logic rst_n,
 
-    // weight read, spectrum boundary on sos
+    // weight read and sos boundary
     input  logic  req,
     input  logic  sos,
     input  logic  slot_hit,
@@ -33,7 +33,7 @@ module qh_wstore_bank
     input  logic [NumSlots-1:0] revert,
     output logic [NumSlots-1:0] revert_pending,
 
-    // bank bits as latched for the current spectrum
+    // latched bank bits
     output logic [NumSlots-1:0] use_projected,
     output logic [NumSlots-1:0] active_bank,
 
@@ -68,7 +68,7 @@ module qh_wstore_bank
 
   assign boundary = req && sos;
 
-  // boundary update: remap, then commit, then revert
+  // remap, then commit, then revert
   assign commit_match = commit_valid && gen[commit.slot] == commit.gen;
   assign use_remapped = use_projected & ~remap;
 
@@ -106,7 +106,7 @@ module qh_wstore_bank
     end
   end
 
-  // pending commit and reverts, taken at the first boundary after the request
+  // a pending commit and reverts are taken at the first boundary after the request
   assign commit_take = commit_req && !commit_valid;
 
   always_ff @(posedge clk) begin
@@ -134,7 +134,7 @@ module qh_wstore_bank
   assign commit_pending = commit_valid;
   assign commit_pending_slot = commit.slot;
 
-  // commit outcome, one cycle after the boundary
+  // commit outcome a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_done <= 1'b0;
@@ -147,7 +147,7 @@ module qh_wstore_bank
     end
   end
 
-  // bank shift words at {bank, slot}
+  // bank shift words
   always_ff @(posedge clk) begin
     if (bshift_wr) begin
       bank_shift[{!active_bank[bshift_slot], bshift_slot}] <= bshift_data;

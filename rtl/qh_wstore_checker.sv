@@ -22,7 +22,7 @@ module qh_wstore_checker
     input slot_t                commit_pending_slot,
     input logic  [NumSlots-1:0] revert_pending,
 
-    // groups
+    // staging groups
     input logic     st_wr,
     input logic     group_req,
     input logic     busy,
@@ -34,7 +34,7 @@ module qh_wstore_checker
     input channel_t group_channel,
     input logic     inside_group_channel,
 
-    // projector
+    // projector port
     input logic              lock_req,
     input channel_t          lock_req_channel,
     input logic              lock_gnt,
@@ -70,14 +70,14 @@ module qh_wstore_checker
   localparam logic [1:0] LockHeld = 2'd2;
   localparam beat_t LastBeat = beat_t'(BeatsPerChannel - 1);
 
-  // weight read: exactly one response, at the fixed latency
+  // weight read latency
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) req |-> ##WeightReadLatency rvalid);
 
   a_read_response :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> $past(req, WeightReadLatency));
 
-  // one bank per slot for a whole spectrum
+  // bank stable within spectrum
   a_bank_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !boundary |=> $stable(
       use_projected
@@ -116,7 +116,7 @@ module qh_wstore_checker
   a_commit_single :
   assert property (@(posedge clk) disable iff (!rst_n) commit_req |-> !commit_pending);
 
-  // groups
+  // staging groups
   a_stage_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n) st_wr |-> !busy);
 
@@ -174,7 +174,7 @@ module qh_wstore_checker
       p_wdata
   ));
 
-  // idle bank only, and nothing written under a pending commit
+  // idle bank writes only
   a_projected_idle_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       projected_write |->

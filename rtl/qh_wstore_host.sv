@@ -10,7 +10,7 @@ module qh_wstore_host
     output logic                           rvalid,
     output logic [                   31:0] rdata,
 
-    // ram requests, granted in cycles the weight read leaves free
+    // ram requests in free cycles
     output logic           want_quiescent,
     output beat_t          quiescent_beat,
     output channel_t       quiescent_channel,
@@ -21,7 +21,7 @@ module qh_wstore_host
     input  logic           grant,
     output logic     [5:0] bank_shift_index,
 
-    // read data, the cycle after the grant
+    // read data after grant
     input weight_row_t [BeatsPerChannel-1:0] quiescent_rdata,
     input weight_row_t                       projected_rdata,
     input shift_word_t                       shift_rdata,

@@ -6,7 +6,7 @@ module qh_wstore_ram
           qh_wproj_if.wstore      wproj,
           qh_wstore_csr_if.wstore csr,
 
-    // stage 1 of the weight read
+    // weight read stage 1
     input logic     s1_valid,
     input channel_t s1_channel,
     input beat_t    s1_beat,
@@ -43,7 +43,7 @@ module qh_wstore_ram
     output weight_row_t                       projected_rdata,
     output shift_word_t                       shift_rdata,
 
-    // bank bits, commit outcome and status
+    // bank bits and commit status
     input logic [NumSlots-1:0] active_bank,
     input logic                commit_done,
     input logic                commit_applied,
@@ -91,7 +91,7 @@ module qh_wstore_ram
   logic shift_en;
   channel_t shift_addr;
 
-  // group start held back by the read or the lock
+  // group start block
   assign start_block = inside_group_channel ||
       (lock_state != LockIdle && lock_channel == group_channel) ||
       (lock_accept && wproj.lock_channel == group_channel);
@@ -137,7 +137,7 @@ module qh_wstore_ram
   assign wproj.lock_shift = shift_rdata;
   assign wproj.lock_loaded = loaded[lock_channel];
 
-  // ram arbitration: the weight read first, then projector, group and host
+  // arbitration, weight read first
   always_comb begin
     for (int beat = 0; beat < BeatsPerChannel; beat++) begin
       bf_quiescent[beat] = s1_valid && !s1_projected && s1_beat == beat_t'(beat);
@@ -162,7 +162,7 @@ module qh_wstore_ram
   assign host_shift_grant = host_want_shift && !bf_shift && !lock_read && !shift_take;
   assign host_grant = |host_quiescent_grant || host_projected_grant || host_shift_grant;
 
-  // quiescent store, one ram per beat index
+  // quiescent ram per beat
   for (genvar beat = 0; beat < BeatsPerChannel; beat++) begin : g_quiescent
     always_comb begin
       if (bf_quiescent[beat]) begin
@@ -192,7 +192,7 @@ module qh_wstore_ram
     );
   end
 
-  // projected banks at {bank, slot, beat}
+  // projected bank rams
   always_comb begin
     if (bf_projected) begin
       projected_addr = {s1_bank, s1_slot, s1_beat};

@@ -18,7 +18,7 @@ module qh_wstore_read
     output logic     s1_bank,
     output logic     s1_read_shift,
 
-    // groups
+    // staging groups
     input  logic                              group_active,
     input  logic                              group_start,
     input  channel_t                          group_channel,
@@ -28,13 +28,13 @@ module qh_wstore_read
     input  logic        [    NumChannels-1:0] loaded,
     output logic                              inside_group_channel,
 
-    // bank shift word of the read
+    // read bank shift word
     input shift_word_t bank_shift_word,
 
     // shift table data
     input shift_word_t shift_rdata,
 
-    // stage 2 to the row select, and its stage 3 row
+    // row select stages
     output logic        s2_valid,
     output beat_t       s2_beat,
     output logic        s2_projected,
@@ -86,7 +86,7 @@ module qh_wstore_read
   logic out_loaded;
   logic out_valid;
 
-  // shift table read once per channel visit
+  // shift table read per channel
   assign read_shift = wread.req &&
       (wread.beat == '0 || !shift_tag_valid || shift_tag_channel != wread.channel);
 
@@ -131,7 +131,7 @@ module qh_wstore_read
     end
   end
 
-  // stage 1: ram addresses
+  // stage 1 ram addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1.valid <= 1'b0;
@@ -162,7 +162,7 @@ module qh_wstore_read
   assign s1_bank = s1.bank;
   assign s1_read_shift = s1.read_shift;
 
-  // stage 2: ram data
+  // stage 2 ram data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2.valid <= 1'b0;
@@ -175,7 +175,7 @@ module qh_wstore_read
     if (s1.valid) begin
       s2.beat <= s1.beat;
       s2.projected <= s1.projected;
-      // rows a started group has not written yet come from staging
+      // unwritten rows from staging
       s2.row_staged <= s1.group && !row_written[s1.beat];
       s2.read_shift <= s1.read_shift;
       s2.shift_staged <= s1.group && !shift_written;
@@ -197,7 +197,7 @@ module qh_wstore_read
     end
   end
 
-  // stage 3: response
+  // stage 3 response
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;

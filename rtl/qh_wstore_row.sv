@@ -5,7 +5,7 @@ module qh_wstore_row
 ) (
     input logic clk,
 
-    // stage 2 of the weight read
+    // weight read stage 2
     input logic  s2_valid,
     input beat_t s2_beat,
     input logic  s2_projected,

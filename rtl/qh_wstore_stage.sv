@@ -50,7 +50,7 @@ module qh_wstore_stage
   logic [BeatsPerChannel-1:0] rows_done;
   logic shift_done;
 
-  // staging buffer: beat k holds words 2k and 2k+1, word b*32+i is weight (b, i)
+  // in the staging buffer, beat k holds words 2k and 2k+1, and word b*32+i is weight (b, i)
   always_ff @(posedge clk) begin
     if (st_wr) begin
       if (32'(st_index) == ShiftBeat) begin
