@@ -90,9 +90,10 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched``, ``qh_dma``, the five sub-units of ``qh_bf`` and six
+     - ``qh_sched``, ``qh_dma``, the five sub-units of ``qh_bf`` and seven
        sub-units of ``qh_acm`` and ``qh_mvu`` meet every layout criterion with
-       the present config and SDC. The units ``qh_bfp``, ``qh_mgs``,
+       the present config and SDC. ``qh_sched`` was laid out before the one
+       term that gates its advance by the enable was added. The units ``qh_bfp``, ``qh_mgs``,
        ``qh_proj`` and ``qh_ingest``, the ``qh_regs`` and ``qh_wstore``
        sub-units and the other sub-units of ``qh_acm`` and ``qh_mvu`` have
        not finished layout, so the

@@ -246,7 +246,7 @@ module qh_mgs_ctrl
           end
         end
 
-        // replace dropped columns, then rv
+        // replace dropped columns, then R V
         StIter: begin
           iter_q  <= iter_q + 1'b1;
           col_q   <= '0;

@@ -123,8 +123,8 @@ register of its controller (+113.9 ps) and the four-beat accumulator of
 ``qh_bf`` (``u_bf/u_acc.acc[52]`` to ``acc[76]``, +116.1 ps). In this run
 every endpoint of ``qh_mvu`` meets setup. A run on the RTL before the
 statistics export and the engine rework missed by 5.6 ps in the first multiply
-stage of a ``qh_mvu`` lane, and the rework removed that stage. The lanes
-(``mvu_lane``) have not been laid out.
+stage of a ``qh_mvu`` lane, and the rework removed that stage. The lane
+(``mvu_lane``) meets setup in layout with +484.9 ps.
 
 At the top every macro pin is driven by a flop, so the port-to-macro hold
 failures of the unit runs do not appear. The worst hold path runs from the
@@ -436,12 +436,16 @@ qh_mvu_datapath 6,713  8,165  0        0   +190.6   +0.0    +436.8   +0.0    +0.
 qh_bf_acc       8,260  8,715  0        0   +325.0   +29.0   +779.7   +23.8   +23.8         met
 qh_bf_out       9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34.5         met
 qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.0          met
+qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table meets every layout criterion, on the present RTL.
+Every design in the table meets every layout criterion. ``qh_sched`` was
+laid out before the schedule's advance was gated by the enable (one more
+term in an AND of ``qh_sched_window``), and the others on the present RTL.
 Every sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
-and ``qh_sched`` took 50 minutes. ``qh_dma`` took 3.6 hours and ``qh_bf_out``
+``qh_mvu_lane`` 54 minutes and ``qh_sched`` 50
+minutes. ``qh_dma`` took 3.6 hours and ``qh_bf_out``
 4.5 hours on a machine loaded by three layouts and several simulation builds.
 A hold slack of +0.0 ps belongs to a port-to-port path with no cell, such as
 ``seq_ctl`` to ``lane_ctl`` in ``qh_mvu_datapath`` or ``m_axi_rdata`` to
@@ -598,7 +602,7 @@ passed:
   ``qh_ingest``, and the sub-units ``regs_control``, ``regs_results``,
   ``wstore_read``, ``wstore_row``, ``wstore_ram``,
   ``wstore_host``, ``wstore_bank``, ``wstore_stage``, ``acm_rdport``,
-  ``acm_ctrl``, ``mvu_lane`` and ``mvu_file``.
+  ``acm_ctrl`` and ``mvu_file``.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
   but 1. No gate-level run has simulated delays, and the Verilator run has
   not used the platform's Verilog models of the combinational cells.
