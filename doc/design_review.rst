@@ -5,6 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second reading of the
 plan and the requirements raised further cases, and a reading of the register
 and boundary paths of the RTL against the interface document raised case 19.
+Case 20 was found by a top-level test.
 Each row gives the failing case as found, its severity, the fix carried into
 the design, and the test that covers it. A row whose test has not been written
 says so.
@@ -197,3 +198,17 @@ Register writes at a boundary
      - The advance in ``qh_sched_window`` also requires the enable, so a clear
        is seen from the same boundary as a set.
      - ``regs_write_at_boundary``
+   * - 20
+     - A schedule restart at the boundary after the one that set slot 0's
+       start mark, such as one by an ``N_INT`` write, sets that mark again in
+       the cycle of the hand-over that carries the old one. The new
+       mark stays pending, but ingest masks every carried bit out of the
+       capture that begins at that boundary. Slot 0's first window then starts
+       at spectrum 1 with 1,055 snapshots instead of spectrum 0 with 1,056, and
+       ``SLOT_STATUS.START_PENDING`` stays set one boundary too long.
+     - Minor
+     - ``qh_sched`` shows the marks set at a boundary on ``mark.start_new``
+       and ``mark.close_new`` in the cycle after it, and ``qh_ingest_capture``
+       masks only the carried marks not shown as new. The mask still keeps a
+       carried mark from acting twice (case 17).
+     - ``schedule_restart_after_start``, ingest and sched unit benches

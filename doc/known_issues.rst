@@ -64,22 +64,6 @@ beams 0 to 3 the test sees 2^-4.4, where beams 4 to 7 at shift 1 reach
 the beamformer or a beam scaled whole at the cost of its gain, and neither is
 built.
 
-The short test ``schedule_restart_after_start`` in ``dv/tb/tests.list`` is a
-known failure. It restarts the schedule with an ``N_INT`` write at the
-boundary after the one that set slot 0's start mark. The specification
-(section Snapshots and windows) opens slot 0's next window at spectrum 0, and
-the covariance model does so. In the RTL the restart sets slot 0's new start
-mark in the cycle of the hand-over that carries the old one, so the mark stays
-pending, but ingest masks it out of the capture that begins at that boundary
-because the handed-over half carried the same bit. The mark rides on the next
-capture instead, so the window starts at spectrum 1 and its export record
-counts 1,055 snapshots where the model has 1,056. Slot 0's
-``SLOT_STATUS.START_PENDING`` also stays set one boundary longer than in the
-model. The schedule unit document (section Marks) says this window starts one
-spectrum early, which matches neither. With the start mask of
-``qh_ingest_capture`` removed in a scratch copy the test passed with seeds 1
-and 2, but no other test was run on that change, and the RTL is unchanged.
-
 Checks not run or not in CI
 ---------------------------
 

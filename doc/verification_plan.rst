@@ -907,7 +907,7 @@ does not fall) and by no later one.
        and windows), the export record must match the model's, and the
        statistics records up to boundary 19 must match its marks.
        Records stop before the close, so that none is on the bus when the
-       export is due. The test is a known failure (known issues document).
+       export is due.
 
 The three collision tests above, the four tests from
 host_write_behind_response to reset_clears_table, regs_write_at_boundary and

@@ -20,6 +20,8 @@ module qh_ingest_capture
     // marks and generations
     input logic [NumSlots-1:0] mark_start,
     input logic [NumSlots-1:0] mark_close,
+    input logic [NumSlots-1:0] mark_start_new,
+    input logic [NumSlots-1:0] mark_close_new,
     input gen_t [NumSlots-1:0] gen,
 
     // hand-over to the acm
@@ -73,8 +75,6 @@ module qh_ingest_capture
 
   snap_tags_t tags_q[NumHalves];
   snap_tags_t tags_next[NumHalves];
-  logic [NumSlots-1:0] carry_mask_start;
-  logic [NumSlots-1:0] carry_mask_close;
   logic write;
 
   logic [NumHalves-1:0] ram_en;
@@ -145,7 +145,11 @@ module qh_ingest_capture
   // tags
   // Marks are sampled in the cycle after the boundary so that sched can
   // answer mark.boundary with a registered update. Marks carried by the half
-  // handed over at that boundary may still be shown then, so they are masked.
+  // handed over at that boundary may still be shown then, so they are masked,
+  // but a mark that sched set again at that boundary is kept for the new half.
+  logic [NumSlots-1:0] carry_mask_start;
+  logic [NumSlots-1:0] carry_mask_close;
+
   assign write = write_q && slot_hit;
 
   always_comb begin
@@ -153,8 +157,8 @@ module qh_ingest_capture
       carried_start[s] = tags_q[half_q][s].start;
       carried_close[s] = tags_q[half_q][s].close;
     end
-    carry_mask_start = handed_q ? carried_start : '0;
-    carry_mask_close = handed_q ? carried_close : '0;
+    carry_mask_start = handed_q ? (carried_start & ~mark_start_new) : '0;
+    carry_mask_close = handed_q ? (carried_close & ~mark_close_new) : '0;
   end
 
   always_comb begin

@@ -57,6 +57,8 @@ module qh_sched
       .close_slot   (close.info.slot),
       .start_pending(mark.start),
       .close_pending(mark.close),
+      .start_new    (mark.start_new),
+      .close_new    (mark.close_new),
       .window_open  (window_open),
       .window_short (window_short),
       .closing_short(closing_short),

@@ -7,6 +7,8 @@ module qh_sched_checker
     input logic                 enable,
     input logic  [NumSlots-1:0] mark_start,
     input logic  [NumSlots-1:0] mark_close,
+    input logic  [NumSlots-1:0] mark_start_new,
+    input logic  [NumSlots-1:0] mark_close_new,
     input logic                 mark_handover,
     input logic  [NumSlots-1:0] carried_start,
     input logic  [NumSlots-1:0] carried_close,
@@ -130,6 +132,12 @@ module qh_sched_checker
     ) |-> $past(
         mark_handover && carried_close[s]
     ));
+
+    start_new_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) mark_start_new[s] |-> mark_start[s]);
+
+    close_new_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) mark_close_new[s] |-> mark_close[s]);
 
     start_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(mark_start[s]) |-> $past(enable));

@@ -24,6 +24,8 @@ module qh_sched_window
     // pending marks
     output logic [NumSlots-1:0] start_pending,
     output logic [NumSlots-1:0] close_pending,
+    output logic [NumSlots-1:0] start_new,
+    output logic [NumSlots-1:0] close_new,
 
     // window state per slot
     output logic [NumSlots-1:0] window_open,
@@ -59,8 +61,6 @@ module qh_sched_window
   logic    [NumSlots-1:0] clear_close;
   logic    [NumSlots-1:0] discard;
   logic    [NumSlots-1:0] window_remap;
-  logic    [NumSlots-1:0] close_clear;
-  logic    [NumSlots-1:0] closing_set;
 
   // restart at the first boundary after enable rises or n_int changes
   assign restart = boundary && enable && (restart_request || !enable_q || n_int != n_int_active);
@@ -145,13 +145,19 @@ module qh_sched_window
     clear_close = handover ? carried_close : '0;
   end
 
+  // Show the marks set at the latest boundary beside the pending ones, because
+  // a hand-over in that cycle may carry the same bit and ingest must keep it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_pending <= '0;
       close_pending <= '0;
+      start_new     <= '0;
+      close_new     <= '0;
     end else begin
       start_pending <= (start_pending & ~clear_start) | set_start;
       close_pending <= (close_pending & ~clear_close) | set_close;
+      start_new     <= set_start;
+      close_new     <= set_close;
     end
   end
 
@@ -159,6 +165,9 @@ module qh_sched_window
   // A remap at the boundary of a window's first spectrum leaves it whole,
   // and one at any later boundary up to that of its last spectrum makes it
   // short. A restart drops every open window without a close.
+  logic [NumSlots-1:0] close_clear;
+  logic [NumSlots-1:0] closing_set;
+
   assign discard      = restart ? window_open : '0;
   assign window_remap = boundary ? (remap & window_open) : '0;
   assign close_clear  = close_taken ? NumSlots'(1) << close_slot : '0;

@@ -30,8 +30,8 @@ port              modport or direction         use
 ``s_axis_tuser``  in                           sos in bit 8, channel in bits 7:0
 ``beat``          ``qh_beat_if.source``        presented beats and the abort pulse
 ``slotmap``       ``qh_slotmap_if.source``     active table by slot, generations, remaps
-``mark``          ``qh_mark_if.ingest``        pending marks in, boundary and carried
-                                               marks out
+``mark``          ``qh_mark_if.ingest``        pending and new marks in, boundary and
+                                               carried marks out
 ``snap``          ``qh_snap_if.ingest``        half hand-over, ``busy``, snapshot reads
 ``csr``           ``qh_ingest_csr_if.ingest``  table access, clip counters, events
 ================= ============================ ===========================================
@@ -56,7 +56,7 @@ new slot map, generations and ``slotmap.remap``  A + 1, with the sos beat
 ``snap.handover``, ``mark.handover``             A + 1, with the sos beat
 ``csr.acm_overrun``                              A + 1, with the sos beat
 ``snap.busy`` sampled for the hand-over decision A
-``mark.start``, ``mark.close`` sampled           A + 2, the cycle after ``mark.boundary``
+pending and new marks sampled                    A + 2, the cycle after ``mark.boundary``
 beat written into the capture half               A + 1
 clip counter incremented                         end of A + 2
 ================================================ =========================================
@@ -212,11 +212,15 @@ by framing errors. Overrun is therefore counted at every boundary that finds
 the ACM holding one half and the other full.
 
 When a capture begins, the valid and clipped bits of its half are cleared at
-the boundary. In the cycle after ``mark.boundary`` the start and close bits take
-``mark.start`` and ``mark.close`` and the gen field takes ``slotmap.gen``. If
-a half was handed over at that boundary, the marks it carried are masked out,
-because sched clears them only in response to ``mark.handover``. As the beats
-are written, a slot's clipped bit is set if any of its four beats had a
+the boundary. In the cycle after ``mark.boundary`` the start and close bits
+take ``mark.start`` and ``mark.close`` and the gen field takes ``slotmap.gen``.
+If a half was handed over at that boundary, the marks it carried are masked
+out, because sched clears them only in response to ``mark.handover`` and no
+mark may act twice. A carried mark that ``mark.start_new`` or
+``mark.close_new`` shows in that cycle is not masked, because sched set it
+again at the boundary and it belongs to the new capture. This happens when the
+schedule restarts at the boundary after the one that set slot 0's start. As the
+beats are written, a slot's clipped bit is set if any of its four beats had a
 full-scale sample, and its valid bit is set with beat 3. A full half has the
 valid bit of exactly the slots that were mapped for its spectrum.
 
@@ -319,15 +323,18 @@ Unit test
 emulates the ACM and the mark side of sched, and compares every output in every
 cycle against its own model. The model keeps the framing state as a position
 counter, the tables indexed by channel only (slot maps, conflicts and remaps
-are found by search), the clip counters and their record copy, which it
-checks after random capture strobes, the capture state and a copy of every
-captured beat taken from the input stream. The emulated ACM raises ``busy``
-zero to two cycles after each hand-over, reads every beat of every valid slot in
-random order and pace, checks the data against the model, and holds the half
-for a random time, long enough in some phases to cause overruns. The emulated
-sched sets random marks and clears carried marks one or two cycles after
-``mark.handover``, and fails if a carried mark was not pending. Seeds are
-fixed, and the design starts from a random state.
+are found by search), the clip counters and their record copy, which it checks
+after random capture strobes, the capture state and a copy of every captured
+beat taken from the input stream. The emulated ACM raises ``busy`` zero to two
+cycles after each hand-over, reads every beat of every valid slot in random
+order and pace, checks the data against the model, and holds the half for a
+random time, long enough in some phases to cause overruns. The emulated sched
+sets random marks and clears carried marks one or two cycles after
+``mark.handover``, and fails if a carried mark was not pending. After one
+hand-over in four it sets some of the carried marks again in the cycle in which
+sched sets the marks of that boundary, and shows them as new. A set wins over a
+clear, and the bench requires at least one such mark to be kept by the new
+capture. Seeds are fixed, and the design starts from a random state.
 
 =========================== =========================================================
 phase                       content

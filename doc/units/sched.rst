@@ -15,7 +15,8 @@ port          modport                    use
 ============= ========================== ============================================
 ``clk``       input                      600 MHz clock
 ``rst_n``     input                      synchronous reset, active low
-``mark``      ``qh_mark_if.sched``       boundary, pending marks, hand-over clears
+``mark``      ``qh_mark_if.sched``       boundary, pending and new marks, hand-over
+                                         clears
 ``slotmap``   ``qh_slotmap_if.monitor``  active table: mapped, channel, gen, remap
 ``close``     ``qh_close_if.sched``      window close and its release
 ``solve_req`` ``qh_solve_if.sched``      solve start, job, solver ``reading`` flag
@@ -49,20 +50,27 @@ Marks
 
 Marks for a spectrum are set in its boundary cycle and are visible on
 ``mark.start`` and ``mark.close`` from the next cycle, which is the cycle in
-which ingest samples them for the capture that begins at that boundary. A
-close mark is set only for a window whose start mark was set in the current
-schedule. A mark stays pending until a hand-over reports it in
-``mark.carried_start`` or ``mark.carried_close``, and it is cleared at the end
-of that cycle. A mark set in the cycle of a hand-over that carries the same bit
-stays set.
+which ingest samples them for the capture that begins at that boundary. In
+that cycle ``mark.start_new`` and ``mark.close_new`` show the bits set at the
+boundary, and they are low in every other cycle. A close mark is set only for
+a window whose start mark was set in the current schedule. A mark stays
+pending until a hand-over reports it in ``mark.carried_start`` or
+``mark.carried_close``, and it is cleared at the end of that cycle.
+
+A mark set in the cycle of a hand-over that carries the same bit stays set and
+is shown on the new-mark outputs. Ingest masks the carried marks out of the
+capture that begins at that boundary but keeps a mark shown there as new, so
+the new mark is attached to that capture.
 
 A restart drops every open window (start set, close not yet set) without a
 close and without an outcome, and clears the pending start marks of those
 windows in the restart cycle. Pending close marks are kept, so a window whose
 close was set before the restart still closes normally. If the old schedule
 had set slot 0's start for the spectrum just before the restart boundary, the
-hand-over of that spectrum also clears slot 0's new start mark, so slot 0's
-first window after the restart starts one spectrum early.
+hand-over at the restart boundary carries that mark while the restart sets
+slot 0's start again. The new mark is attached to the capture that begins at
+the restart boundary, so slot 0's first window after the restart starts at
+spectrum 0, as for any other restart.
 
 Short windows
 ~~~~~~~~~~~~~
@@ -185,8 +193,8 @@ asserts:
 * ``csr.stale`` only with a nonzero limit, ``revert.revert`` one-hot and
   present exactly with ``csr.stale``
 * a pending mark falls only after a hand-over that carried it, or for a start
-  mark at a restart, marks rise only while enabled, and a close mark rises only
-  for an open window
+  mark at a restart, marks rise only while enabled, a close mark rises only
+  for an open window, and a mark shown as new is pending
 * USE_PROJECTED and ACTIVE_BANK of every status word equal the latched bits of
   its slot in the cycle before
 
@@ -194,20 +202,23 @@ Verification
 ------------
 
 The unit testbench ``dv/unit/sched/tb_qh_sched.sv`` drives the unit with models
-of ingest capture (marks sampled the cycle after the boundary, carried marks
-masked, aborts and missing hand-overs), the ACM (closes in slot order with the
-window's start generation and snapshot counts, one outstanding close or
-back-to-back closes), the solver's read and the commit. A reference model
-written from the window definition (spectrum arithmetic with divide and modulo)
-predicts the pending marks at every capture, every outcome and solve job, the
-failure counts, the stale events and the status words. The testbench also
-changes ``revert.use_projected`` and ``revert.active_bank`` at random, and
-expects each status word to show them as they were in the cycle after its
-index was driven. It runs these phases:
+of ingest capture (hand-over in the boundary cycle, marks sampled the cycle
+after it, carried marks masked unless shown as new, aborts and missing
+hand-overs), the ACM (closes in slot order with the window's start generation
+and snapshot counts, one outstanding close or back-to-back closes), the
+solver's read and the commit. A reference model written from the window
+definition (spectrum arithmetic with divide and modulo) predicts the pending
+and new marks in every cycle, every outcome and solve job, the failure counts,
+the stale events and the status words. The testbench also changes
+``revert.use_projected`` and ``revert.active_bank`` at random, and expects each
+status word to show them as they were in the cycle after its index was driven.
+It runs these phases:
 
 * N_int 1024, all slots mapped: closes in order 0 to 31, all solved, with every
   window's clip count exactly at the clip limit
-* N_int 1120 (P = 35) with short spectrum gaps: restart with every window open
+* N_int 1120 (P = 35) with short spectrum gaps: restart with every window open,
+  at the boundary after slot 0's start, where the new start of slot 0 must be
+  captured beside the hand-over that carries the old one
 * remaps in mid-window, at a window's first spectrum (not short) and at its last
   spectrum (short), and an unmapped slot
 * a commit latency of three close periods: overruns, with closes not waiting

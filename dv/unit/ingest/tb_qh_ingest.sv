@@ -41,6 +41,8 @@ module tb_qh_ingest;
     int                stats_pair;
     bit [NumSlots-1:0] mark_start;
     bit [NumSlots-1:0] mark_close;
+    bit [NumSlots-1:0] mark_start_new;
+    bit [NumSlots-1:0] mark_close_new;
     bit                busy;
     bit                rd_en;
     int                rd_slot;
@@ -187,6 +189,9 @@ module tb_qh_ingest;
   bit [NumSlots-1:0] sched_clear_start;
   bit [NumSlots-1:0] sched_clear_close;
   int sched_delay;
+  bit sched_renew;
+  bit [NumSlots-1:0] sched_renew_start;
+  bit [NumSlots-1:0] sched_renew_close;
 
   // scenario coverage
   int n_boundaries;
@@ -197,6 +202,7 @@ module tb_qh_ingest;
   int n_rejects;
   int n_remaps;
   int n_clear_hits;
+  int n_renewed;
   int n_captures;
   int n_reads;
   int n_early_channel_edge;
@@ -369,6 +375,8 @@ module tb_qh_ingest;
     cur.stats_pair = int'(csr.stats_clip_pair);
     cur.mark_start = mark.start;
     cur.mark_close = mark.close;
+    cur.mark_start_new = mark.start_new;
+    cur.mark_close_new = mark.close_new;
     cur.busy = snap.busy;
     cur.rd_en = snap.rd_en;
     cur.rd_slot = int'(snap.rd_slot);
@@ -502,11 +510,15 @@ module tb_qh_ingest;
 
     // marks of a capture are sampled two edges after its boundary
     if (m_init_marks != 0) m_init_marks--;
+    // a carried mark set again at the boundary is kept
     if (m_init_marks == 1) begin
+      if (((m_mask_start & cur.mark_start_new) | (m_mask_close & cur.mark_close_new)) != 0) begin
+        n_renewed++;
+      end
       for (int s = 0; s < NumSlots; s++) begin
-        m_tags[m_init_half][s].start = cur.mark_start[s] && !m_mask_start[s];
-        m_tags[m_init_half][s].close = cur.mark_close[s] && !m_mask_close[s];
-        m_tags[m_init_half][s].gen   = gen_t'(m_gen[s]);
+        m_tags[m_init_half][s].start = cur.mark_start[s] && !(m_mask_start[s] && !cur.mark_start_new[s]);
+        m_tags[m_init_half][s].close = cur.mark_close[s] && !(m_mask_close[s] && !cur.mark_close_new[s]);
+        m_tags[m_init_half][s].gen = gen_t'(m_gen[s]);
       end
     end
 
@@ -796,14 +808,22 @@ module tb_qh_ingest;
     snap.busy = acm_busy;
   endfunction
 
-  // sched: pending marks, cleared one cycle after the half that carried them
+  // sched: pending marks, cleared one or two cycles after the half that carried them.
+  // Some carried marks are set again one cycle after the hand-over, which is where
+  // sched sets the marks of the boundary that handed the half over. A set wins over
+  // a clear, and start_new and close_new show the bits set for one cycle.
   function automatic void sched_step();
+    bit [NumSlots-1:0] new_start;
+    bit [NumSlots-1:0] new_close;
+    new_start = '0;
+    new_close = '0;
     if (!cur.rst_n) begin
       sched_start = '0;
       sched_close = '0;
       sched_clear_start = '0;
       sched_clear_close = '0;
       sched_delay = 0;
+      sched_renew = 0;
     end else begin
       if (sched_delay != 0) sched_delay--;
       if (sched_delay == 0) begin
@@ -819,13 +839,26 @@ module tb_qh_ingest;
         sched_clear_start = mark.carried_start;
         sched_clear_close = mark.carried_close;
         sched_delay = urange(1, 2);
+        sched_renew = urange(0, 3) == 0;
+        sched_renew_start = mark.carried_start & NumSlots'($urandom);
+        sched_renew_close = mark.carried_close & NumSlots'($urandom);
+      end else if (sched_renew) begin
+        new_start   = sched_renew_start;
+        new_close   = sched_renew_close;
+        sched_renew = 0;
       end else if (urange(0, 59) == 0) begin
-        if (urange(0, 1) == 0) sched_start[urange(0, NumSlots-1)] = 1'b1;
-        else sched_close[urange(0, NumSlots-1)] = 1'b1;
+        if (urange(0, 1) == 0) new_start[urange(0, NumSlots-1)] = 1'b1;
+        else new_close[urange(0, NumSlots-1)] = 1'b1;
       end
+      sched_start |= new_start;
+      sched_close |= new_close;
+      sched_clear_start &= ~new_start;
+      sched_clear_close &= ~new_close;
     end
     mark.start = sched_start;
     mark.close = sched_close;
+    mark.start_new = new_start;
+    mark.close_new = new_close;
   endfunction
 
   task automatic do_reset(int cycles);
@@ -956,6 +989,8 @@ module tb_qh_ingest;
     snap.rd_en = 1'b0;
     mark.start = '0;
     mark.close = '0;
+    mark.start_new = '0;
+    mark.close_new = '0;
     gap_mode = 0;
     random_source::clip_permille = 4;
     random_csr = 0;
@@ -1069,9 +1104,10 @@ module tb_qh_ingest;
              n_reads, n_valid_tags, n_clipped_beats, n_clear_hits);
     $display("channel errors between spectra %0d, cycles %0d, record captures %0d",
              n_channel_err_idle, cycle_count, n_captures);
+    $display("carried marks set again at their hand-over and kept %0d", n_renewed);
     if (n_err[1] == 0 || n_err[2] == 0 || n_err[3] == 0 || n_early_channel_edge == 0 ||
         n_handovers < 10 || n_overruns == 0 || n_rejects == 0 || n_clear_hits == 0 ||
-        n_reads == 0 || n_channel_err_idle == 0 || n_captures == 0) begin
+        n_reads == 0 || n_channel_err_idle == 0 || n_captures == 0 || n_renewed == 0) begin
       $fatal(1, "scenario coverage incomplete");
     end
     $display("TEST PASSED");

@@ -73,6 +73,9 @@ module tb_qh_sched;
   int boundary_count;
   int latch_boundary;
   bit latch_now;
+  bit latch_handover;
+  bit latch_enable;
+  nint_t latch_n_int;
   int gap_left;
   int last_gap;
 
@@ -85,6 +88,8 @@ module tb_qh_sched;
   nint_t model_n_active;
   bit [NumSlots-1:0] exp_start;
   bit [NumSlots-1:0] exp_close;
+  bit [NumSlots-1:0] exp_start_new;
+  bit [NumSlots-1:0] exp_close_new;
   bit [NumSlots-1:0] open_window;
   int window_first[NumSlots];
   window_t closing[NumSlots][$];
@@ -142,6 +147,7 @@ module tb_qh_sched;
   int first_spectrum_short[NumSlots];
   int last_close_slot;
   int pending_kept;
+  int renewed_kept;
   int sweep_slot;
   int sweep_stage;
 
@@ -162,10 +168,10 @@ module tb_qh_sched;
   task automatic schedule_step(int boundary_index);
     int spectrum;
     int offset;
-    if (!csr.enable) begin
+    if (!latch_enable) begin
       model_running = 1'b0;
     end
-    if (csr.enable && (model_restart_request || csr.n_int != model_n_active)) begin
+    if (latch_enable && (model_restart_request || latch_n_int != model_n_active)) begin
       for (int s = 0; s < NumSlots; s++) begin
         if (open_window[s]) begin
           exp_start[s]   = 1'b0;
@@ -175,8 +181,8 @@ module tb_qh_sched;
       model_restart_request = 1'b0;
       model_running = 1'b1;
       model_restart_at = boundary_index;
-      model_n_active = csr.n_int;
-      model_n = int'(csr.n_int);
+      model_n_active = latch_n_int;
+      model_n = int'(latch_n_int);
       model_p = model_n / NumSlots;
       last_close_slot = -1;
     end
@@ -186,11 +192,13 @@ module tb_qh_sched;
       offset = spectrum - s * model_p;
       if (offset >= 0 && offset % model_n == 0) begin
         exp_start[s] = 1'b1;
+        exp_start_new[s] = 1'b1;
         open_window[s] = 1'b1;
         window_first[s] = boundary_index;
       end
       if (offset + 1 >= model_n && (offset + 1) % model_n == 0 && open_window[s]) begin
-        exp_close[s]   = 1'b1;
+        exp_close[s] = 1'b1;
+        exp_close_new[s] = 1'b1;
         open_window[s] = 1'b0;
         closing[s].push_back('{first: window_first[s], last: boundary_index});
       end
@@ -316,64 +324,52 @@ module tb_qh_sched;
 
       // enable edge for the restart rule
       if (csr.enable && !enable_prev) model_restart_request = 1'b1;
-      enable_prev = csr.enable;
+      enable_prev   = csr.enable;
 
-      // capture begins the cycle after a boundary; sched acts in the same cycle
+      // Marks are latched the cycle after a boundary. The hand-over at that
+      // boundary cleared its carried marks in the same cycle as the new marks
+      // were set, and a mark set again there is kept for the new capture.
+      exp_start_new = '0;
+      exp_close_new = '0;
       if (latch_now) begin
-        schedule_step(latch_boundary);
-        if (mark.start != exp_start || mark.close != exp_close) begin
-          $fatal(1, "cycle %0d: marks start %h close %h, expected %h %h", cycle, mark.start,
-                 mark.close, exp_start, exp_close);
-        end
-        if (capturing) begin
-          capture_start = mark.start & ~(mark.handover ? mark.carried_start : '0);
-          capture_close = mark.close & ~(mark.handover ? mark.carried_close : '0);
-          capture_valid = tb_mapped;
-          for (int s = 0; s < NumSlots; s++) begin
-            capture_gen[s]  = tb_gen[s];
-            capture_clip[s] = roll(clip_pct);
-          end
-        end
-        if (mark.handover) begin
+        if (latch_handover) begin
           exp_start &= ~mark.carried_start;
           exp_close &= ~mark.carried_close;
         end else if ((exp_start | exp_close) != '0) begin
           pending_kept++;
         end
+        schedule_step(latch_boundary);
+      end
+      if (mark.start != exp_start || mark.close != exp_close) begin
+        $fatal(1, "cycle %0d: marks start %h close %h, expected %h %h", cycle, mark.start,
+               mark.close, exp_start, exp_close);
+      end
+      if (mark.start_new != exp_start_new || mark.close_new != exp_close_new) begin
+        $fatal(1, "cycle %0d: new marks start %h close %h, expected %h %h", cycle, mark.start_new,
+               mark.close_new, exp_start_new, exp_close_new);
+      end
+      if (latch_now) begin
+        if (capturing) begin
+          capture_start = mark.start & ~(latch_handover ? mark.carried_start & ~mark.start_new : '0);
+          capture_close = mark.close & ~(latch_handover ? mark.carried_close & ~mark.close_new : '0);
+          capture_valid = tb_mapped;
+          for (int s = 0; s < NumSlots; s++) begin
+            capture_gen[s]  = tb_gen[s];
+            capture_clip[s] = roll(clip_pct);
+          end
+          if (latch_handover && (mark.carried_start & mark.start_new) != '0) renewed_kept++;
+        end
         latch_now = 1'b0;
       end
       if (capturing) capture_cycles++;
 
-      // a boundary in this cycle: finish the capture, hand over, start the next
-      mark.handover <= 1'b0;
+      // the unit samples this boundary and its hand-over at this edge
       if (mark.boundary) begin
-        if (capturing && !capture_aborted && capture_cycles >= 3) begin
-          done_half  = 1'b1;
-          done_start = capture_start;
-          done_close = capture_close;
-          done_valid = capture_valid;
-          done_clip  = capture_clip;
-          done_gen   = capture_gen;
-        end
-        capturing = 1'b0;
-        if (done_half && roll(acm_busy_pct)) begin
-          // acm still busy: no capture, the half waits
-        end else begin
-          if (done_half) begin
-            mark.handover <= 1'b1;
-            mark.carried_start <= done_start;
-            mark.carried_close <= done_close;
-            acm_take_half();
-            done_half = 1'b0;
-          end
-          capturing = 1'b1;
-          capture_aborted = roll(abort_pct);
-          capture_cycles = 0;
-          capture_start = '0;
-          capture_close = '0;
-        end
         latch_now = 1'b1;
         latch_boundary = boundary_count;
+        latch_handover = mark.handover;
+        latch_enable = csr.enable;
+        latch_n_int = csr.n_int;
       end
 
       // close decision reference
@@ -463,6 +459,7 @@ module tb_qh_sched;
 
       // boundary generator and slot table
       mark.boundary <= 1'b0;
+      mark.handover <= 1'b0;
       slotmap.remap <= '0;
       if (run_boundaries && gap_left == 0) begin
         bit [NumSlots-1:0] remap;
@@ -481,6 +478,33 @@ module tb_qh_sched;
         end
         table_request_valid = '0;
         mark.boundary <= 1'b1;
+
+        // finish the capture, hand over with the boundary, start the next
+        if (capturing && !capture_aborted && capture_cycles >= 3) begin
+          done_half  = 1'b1;
+          done_start = capture_start;
+          done_close = capture_close;
+          done_valid = capture_valid;
+          done_clip  = capture_clip;
+          done_gen   = capture_gen;
+        end
+        capturing = 1'b0;
+        if (done_half && roll(acm_busy_pct)) begin
+          // acm still busy: no capture, the half waits
+        end else begin
+          if (done_half) begin
+            mark.handover <= 1'b1;
+            mark.carried_start <= done_start;
+            mark.carried_close <= done_close;
+            acm_take_half();
+            done_half = 1'b0;
+          end
+          capturing = 1'b1;
+          capture_aborted = roll(abort_pct);
+          capture_cycles = 0;
+          capture_start = '0;
+          capture_close = '0;
+        end
         slotmap.remap <= remap;
         if (roll(short_gap_pct)) begin
           gap_left = int'($urandom_range(1, 0));
@@ -612,6 +636,7 @@ module tb_qh_sched;
       first_spectrum_short[s] = 0;
     end
     pending_kept = 0;
+    renewed_kept = 0;
   endtask
 
   task automatic resume();
@@ -719,23 +744,27 @@ module tb_qh_sched;
     sweep();
     $display("N_int 1024: %0d closes solved", outcome_total[OutcomeSolved]);
 
-    // N_int 1120 restarts the schedule and discards every open window
+    // N_int 1120 restarts the schedule at the boundary after slot 0's start,
+    // where the hand-over carries slot 0's old start mark, and discards every
+    // open window
     clear_stats();
     clip_pct = 0;
     csr.clip_limit = 15'h7fff;
-    short_gap_pct = 2;
     resume();
-    wait_spectra(5);
-    quiet_point();
+    wait_start_issued(0);
     csr.n_int = 15'd1120;
+    wait_spectra(2);
+    short_gap_pct = 2;
     wait_spectra(2 * 1120 + 80);
     settle();
     if (outcome_total[OutcomeShort] != 0 || outcome_total[OutcomeSolved] < NumSlots) begin
       $fatal(1, "N_int 1120: %0d short, %0d solved", outcome_total[OutcomeShort],
              outcome_total[OutcomeSolved]);
     end
+    if (renewed_kept == 0) $fatal(1, "N_int 1120: slot 0's new start mark was not captured");
     $display("N_int 1120: %0d solved, open windows dropped without an outcome",
              outcome_total[OutcomeSolved]);
+    $display("N_int 1120: new start captured beside its carried mark %0d times", renewed_kept);
 
     // remaps in the middle of windows, at a window's first spectrum, and after a close mark
     clear_stats();
