@@ -920,7 +920,7 @@ does not fall) and by no later one.
        and windows), the export record must match the model's, and the
        statistics records up to boundary 19 must match its marks.
        Records stop before the close, so that none is on the bus when the
-       export is due. The test is a known failure (known issues document).
+       export is due.
    * - regs_meet_stale_slots
      - Slot 0 alone mapped under ``STALE_LIMIT`` 1, with only the three
        spectra around each of its closes whole and the others cut after
