@@ -130,6 +130,14 @@ Checks not run or not in CI
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
        ``qh_mgs``, ``qh_ingest``). Input hold after repair is met in every
        design laid out so far, but none of them has those macros.
+   * - Memory wrapper testbench
+     - ``dv/unit/wstore/tb_qh_mem.sv``, which the memories unit document gives
+       as the check of ``qh_ram_1rw``, ``qh_ram_1r1w`` and ``qh_fifo``, is
+       built by no make target, so neither ``make test`` nor ``make ci`` runs
+       it. Built by hand with Verilator 5.052 and seed 1, it passed both with
+       the behavioural models and with ``QH_ASAP7`` and the macro models. Its
+       quiescent-RAM instance is 1536 x 1024, the single RAM of an earlier
+       layout, rather than the 256 x 1536 of each of the four RAMs in use.
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.
@@ -250,6 +258,17 @@ Weaknesses
        drives it. No test measures the longest waits for whole spectra
        either, or reads the projected, bank shift or warm-start windows while
        the solver writes them.
+   * - Projector lock and groups held off by cut spectra
+     - An ``sos`` in every cycle restarts the weight read at beat 0 of channel
+       0 in every cycle, so the beamformer takes the shift table and
+       quiescent RAM 0 in every cycle. The projector's lock read and a group's
+       shift word, and while channel 0 is on quiescent weights also a group's
+       row 0 and the projector's reads of beat 0, then wait for as long as the
+       run lasts. The solver and the descriptor ring stall with them, and
+       each resumes when the run ends. The ``wstore_edges`` unit testbench
+       measures the lock read, which is not granted in 200 such cycles and is
+       granted 3 cycles after the last one. The group and projector-read
+       cases were found by reasoning and have not been probed.
    * - Ring tail moved behind the head
      - A ``RING_TAIL`` written while the ring is enabled onto an entry that
        ``RING_HEAD`` has already passed cannot be told apart from an advance,

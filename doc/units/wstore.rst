@@ -25,9 +25,12 @@ module                 contents
 ``qh_wstore_host``     host read window
 ====================== ===========================================================
 
-Each interface port of the unit goes whole to one sub-module, which drives
-every output of its modport. Synthesis ties low an output that a sub-module
-leaves undriven, and that tie would then conflict with the real driver.
+The interface ports ``wread``, ``wproj`` and ``csr`` are each passed whole to
+one sub-module, which drives every output of its modport. The signals of
+``slotmap``, ``wload`` and ``hostrd`` go to one sub-module each, and the two
+outputs of ``revert`` are wired in ``qh_wstore`` from the bank bits of
+``qh_wstore_bank``. Synthesis ties low an output that a sub-module leaves
+undriven, and that tie would then conflict with the real driver.
 
 Ports
 -----
@@ -285,3 +288,18 @@ Where requests meet, and the run with seed 1 reaches this 625 times. Host reads
 cover every region, and reset is applied in mid-traffic with traffic in the
 first cycle after it. The run is one million cycles and fails unless each of
 these cases was reached.
+
+``dv/unit/wstore_edges/tb_qh_wstore_edges.sv`` drives the meetings of this
+document one at a time and checks each outcome against values the testbench
+computes from its own weight sets. It covers a commit and a revert requested
+in a boundary cycle (both wait for the next boundary), a commit requested
+just before a boundary, which the ``sos`` beat already reads, a quiescent
+commit, a commit and a revert of one slot in one cycle, a remap and a commit
+at one boundary, a group held back by beats 0 to 2 of its channel and started
+in the cycle of beat 3, a lock taken in the cycle in which a waiting group
+could start, a quiescent read in the ``lock_gnt`` cycle, a lock requested
+while a group of its channel is active, back-to-back host reads and requests
+on every port in the first cycle after reset. It also runs 200 cycles with an
+``sos`` in every cycle while the lock is requested, which holds the lock read
+off for the whole run, as the known-issues list gives in section Weaknesses.
+The run is about 900 cycles.

@@ -1,0 +1,2 @@
+-f rtl/qh_wstore.f
+dv/unit/wstore_edges/tb_qh_wstore_edges.sv
