@@ -72,8 +72,10 @@ Exclusions
 
 Exclusions are listed in ``dv/coverage/exclusions.txt`` as ``file:line`` or
 ``file:first-last`` with a reason on the same line. A line without a reason is
-rejected by the script. The list is empty, and the figures above are measured
-without exclusions.
+rejected by the script. The figures above were measured before the list had
+any entry. It now holds the constant functions that choose the ASAP7 tiling of
+``qh_ram_1rw`` and ``qh_ram_1r1w``, which run only at elaboration and carry
+points only in the ``QH_ASAP7`` build of the memory testbench.
 
 Cover points
 ~~~~~~~~~~~~

@@ -130,14 +130,6 @@ Checks not run or not in CI
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
        ``qh_mgs``, ``qh_ingest``). Input hold after repair is met in every
        design laid out so far, but none of them has those macros.
-   * - Memory wrapper testbench
-     - ``dv/unit/wstore/tb_qh_mem.sv``, which the memories unit document gives
-       as the check of ``qh_ram_1rw``, ``qh_ram_1r1w`` and ``qh_fifo``, is
-       built by no make target, so neither ``make test`` nor ``make ci`` runs
-       it. Built by hand with Verilator 5.052 and seed 1, it passed both with
-       the behavioural models and with ``QH_ASAP7`` and the macro models. Its
-       quiescent-RAM instance is 1536 x 1024, the single RAM of an earlier
-       layout, rather than the 256 x 1536 of each of the four RAMs in use.
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.

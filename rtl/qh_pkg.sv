@@ -114,6 +114,13 @@ package qh_pkg;
   // beam b shift at [4b+3:4b]
   typedef shift_t [NumBeams-1:0] shift_word_t;
 
+  // weight store projector lock
+  typedef enum logic [1:0] {
+    LockIdle,
+    LockRead,
+    LockHeld
+  } wstore_lock_e;
+
   typedef cov_t [TriRowEntries-1:0] acc_row_t;
   typedef mant_t [TriRowEntries-1:0] tri_row_t;
 

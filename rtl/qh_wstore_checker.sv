@@ -35,26 +35,26 @@ module qh_wstore_checker
     input logic     inside_group_channel,
 
     // projector port
-    input logic              lock_req,
-    input channel_t          lock_req_channel,
-    input logic              lock_gnt,
-    input logic              unlock,
-    input logic        [1:0] lock_state,
-    input channel_t          lock_channel,
-    input logic              q_req,
-    input beat_t             q_beat,
-    input logic              q_gnt,
-    input logic              q_rvalid,
-    input logic              p_req,
-    input slot_t             p_slot,
-    input beat_t             p_beat,
-    input weight_row_t       p_wdata,
-    input logic              p_gnt,
-    input logic              bshift_wr,
-    input slot_t             bshift_slot,
-    input logic              commit_req,
-    input logic              commit_done,
-    input logic              boundary,
+    input logic         lock_req,
+    input channel_t     lock_req_channel,
+    input logic         lock_gnt,
+    input logic         unlock,
+    input wstore_lock_e lock_state,
+    input channel_t     lock_channel,
+    input logic         q_req,
+    input beat_t        q_beat,
+    input logic         q_gnt,
+    input logic         q_rvalid,
+    input logic         p_req,
+    input slot_t        p_slot,
+    input beat_t        p_beat,
+    input weight_row_t  p_wdata,
+    input logic         p_gnt,
+    input logic         bshift_wr,
+    input slot_t        bshift_slot,
+    input logic         commit_req,
+    input logic         commit_done,
+    input logic         boundary,
 
     // ram writes
     input logic                         projected_write,
@@ -66,8 +66,6 @@ module qh_wstore_checker
     input logic host_pending
 );
 
-  localparam logic [1:0] LockIdle = 2'd0;
-  localparam logic [1:0] LockHeld = 2'd2;
   localparam beat_t LastBeat = beat_t'(BeatsPerChannel - 1);
 
   // weight read latency

@@ -58,14 +58,8 @@ module qh_wstore_ram
 
   typedef logic [ProjectedAddrWidth-1:0] projected_addr_t;
 
-  typedef enum logic [1:0] {
-    LockIdle,
-    LockRead,
-    LockHeld
-  } lock_state_e;
-
   // projector lock
-  lock_state_e lock_state;
+  wstore_lock_e lock_state;
   channel_t lock_channel;
   logic lock_accept;
   logic lock_read;

@@ -164,9 +164,39 @@ Storage).
 Verification
 ------------
 
-``dv/unit/wstore/tb_qh_mem.sv`` runs random traffic through each wrapper at the
-sizes above and a few odd ones (100x300 and 50x200 RAMs, FIFOs of 2, 5 and 100
-entries), comparing every read and every FIFO head with a model in the
-testbench. It is built once with the behavioural models and once with
-``QH_ASAP7`` and the macro models. The RAM instance counts of the table were
-read back from the tiling parameters of an elaborated ``QH_ASAP7`` build.
+The testbench ``dv/unit/mem/tb_qh_mem.sv`` runs random traffic through one
+instance of every wrapper size the block uses and compares every read and
+every FIFO head with a model in the testbench.
+
+=================== ============ =========== =====================================
+instance            wrapper      rows x bits memory
+=================== ============ =========== =====================================
+u_1rw_weights       qh_ram_1rw   256x1536    quiescent weights, projected banks
+u_1rw_shift         qh_ram_1rw   256x32      shift table
+u_1rw_snapshot      qh_ram_1rw   128x128     snapshot halves
+u_1rw_warm          qh_ram_1rw   1024x128    warm-start Q
+u_1r1w_acc          qh_ram_1r1w  1056x1024   accumulators
+u_1r1w_triangle     qh_ram_1r1w  32x576      triangle
+u_1r1w_out          qh_ram_1r1w  1536x64     RAM of the output FIFO
+u_fifo_out          qh_fifo      1536x64     output FIFO
+u_fifo_mark         qh_fifo      129x9       marker FIFO of ``qh_bf_out`` (flops)
+u_fifo_entry        qh_fifo      5x37        entry FIFO of each ``qh_mvu_tri``
+                                             lane (flops)
+=================== ============ =========== =====================================
+
+The FIFOs alternate fill, drain and mixed phases, and each must have been full
+at least once by the end of the run. The run is reset once after 60,000
+cycles and continues for another 15,000. ``make build/unit/mem/passed`` runs
+the testbench with the behavioural models, and
+``make build/unit/mem_asap7/passed`` runs it with ``QH_ASAP7`` and the macro
+models. Both are part of ``make test`` and ``make coverage``.
+
+Sizes that no RAM of the block uses are not run. The flop arrays of the two
+RAM wrappers, the flop tail of ``qh_ram_1r1w`` and a padded last column of
+``qh_ram_1rw`` are therefore not exercised, and a RAM of a new size must be
+added to the testbench. The constant functions that choose the ASAP7 tiling
+run only at elaboration and are excluded from the coverage figures
+(``dv/coverage/exclusions.txt``).
+
+The RAM instance counts of the storage table were read back from the tiling
+parameters of an elaborated ``QH_ASAP7`` build.

@@ -161,6 +161,7 @@ module tb_qh_mem_fifo #(
   logic [Width-1:0] model[$];
   int push_percent;
   int pop_percent;
+  int phase_left;
   int pops;
   bit saw_full;
   bit in_reset;
@@ -197,6 +198,7 @@ module tb_qh_mem_fifo #(
     in_reset = 0;
     push_percent = 50;
     pop_percent = 50;
+    phase_left = 0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
@@ -226,11 +228,27 @@ module tb_qh_mem_fifo #(
         if (full) saw_full = 1;
       end
 
-      // change the push and pop rates now and then to reach full and empty
-      if ($urandom_range(499) == 0) begin
-        push_percent = $urandom_range(100);
-        pop_percent  = $urandom_range(100);
+      // fill, drain and mixed phases, each long enough to cross the whole depth
+      if (phase_left == 0) begin
+        phase_left = $urandom_range(3 * Depth + 100, Depth + 100);
+        case ($urandom_range(
+            2
+        ))
+          0: begin
+            push_percent = $urandom_range(100, 80);
+            pop_percent  = $urandom_range(20);
+          end
+          1: begin
+            push_percent = $urandom_range(20);
+            pop_percent  = $urandom_range(100, 80);
+          end
+          default: begin
+            push_percent = $urandom_range(100);
+            pop_percent  = $urandom_range(100);
+          end
+        endcase
       end
+      phase_left--;
       push  = run && rst_n && !full && $urandom_range(99) < push_percent;
       pop   = run && rst_n && !empty && $urandom_range(99) < pop_percent;
       wdata = random_word();
@@ -253,28 +271,20 @@ module tb_qh_mem;
   end
 
   // single-port
-  tb_qh_mem_1rw #(1536, 1024) u_1rw_quiescent (.*);
-  tb_qh_mem_1rw #(1536, 256) u_1rw_projected (.*);
+  tb_qh_mem_1rw #(1536, 256) u_1rw_weights (.*);
   tb_qh_mem_1rw #(32, 256) u_1rw_shift (.*);
   tb_qh_mem_1rw #(128, 128) u_1rw_snapshot (.*);
   tb_qh_mem_1rw #(128, 1024) u_1rw_warm (.*);
-  tb_qh_mem_1rw #(100, 300) u_1rw_odd (.*);
-  tb_qh_mem_1rw #(16, 16) u_1rw_flops (.*);
 
   // two-port
   tb_qh_mem_1r1w #(1024, 1056) u_1r1w_acc (.*);
-  tb_qh_mem_1r1w #(576, 33) u_1r1w_triangle (.*);
-  tb_qh_mem_1r1w #(64, 1536) u_1r1w_fifo (.*);
-  tb_qh_mem_1r1w #(50, 200) u_1r1w_odd (.*);
-  tb_qh_mem_1r1w #(8, 64) u_1r1w_flops (.*);
+  tb_qh_mem_1r1w #(576, 32) u_1r1w_triangle (.*);
+  tb_qh_mem_1r1w #(64, 1536) u_1r1w_out (.*);
 
   // fifos
   tb_qh_mem_fifo #(64, 1536) u_fifo_out (.*);
-  tb_qh_mem_fifo #(70, 64) u_fifo_ram (.*);
-  tb_qh_mem_fifo #(50, 100) u_fifo_odd (.*);
-  tb_qh_mem_fifo #(2100, 2) u_fifo_two (.*);
-  tb_qh_mem_fifo #(32, 16) u_fifo_flops (.*);
-  tb_qh_mem_fifo #(8, 5) u_fifo_flops_odd (.*);
+  tb_qh_mem_fifo #(9, 129) u_fifo_mark (.*);
+  tb_qh_mem_fifo #(37, 5) u_fifo_entry (.*);
 
   initial begin
     rst_n = 0;
@@ -287,8 +297,9 @@ module tb_qh_mem;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
     repeat (Cycles / 4) @(posedge clk);
-    if (!u_fifo_ram.saw_full || !u_fifo_odd.saw_full || !u_fifo_two.saw_full) begin
-      $fatal(1, "fifo never filled");
+    if (!u_fifo_out.saw_full || !u_fifo_mark.saw_full || !u_fifo_entry.saw_full) begin
+      $fatal(1, "fifo never filled: out %0d mark %0d entry %0d", u_fifo_out.saw_full,
+             u_fifo_mark.saw_full, u_fifo_entry.saw_full);
     end
     $display("TEST PASSED");
     $finish;
