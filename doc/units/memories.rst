@@ -165,7 +165,8 @@ Verification
 ------------
 
 The testbench ``dv/unit/mem/tb_qh_mem.sv`` runs random traffic through one
-instance of every wrapper size the block uses and compares every read and
+instance of every wrapper size the block uses, and of a few sizes that reach
+the wrappers' flop arrays, flop tail and padding, and compares every read and
 every FIFO head with a model in the testbench.
 
 =================== ============ =========== =====================================
@@ -182,19 +183,23 @@ u_fifo_out          qh_fifo      1536x64     output FIFO
 u_fifo_mark         qh_fifo      129x9       marker FIFO of ``qh_bf_out`` (flops)
 u_fifo_entry        qh_fifo      5x37        entry FIFO of each ``qh_mvu_tri``
                                              lane (flops)
+u_1rw_odd           qh_ram_1rw   300x100     wrapper corner: padded last column
+u_1rw_flops         qh_ram_1rw   16x16       wrapper corner: flop array
+u_1r1w_odd          qh_ram_1r1w  200x50      wrapper corner: flop tail
+u_1r1w_flops        qh_ram_1r1w  64x8        wrapper corner: flop array
+u_fifo_ram          qh_fifo      64x70       wrapper corner
+u_fifo_odd          qh_fifo      100x50      wrapper corner
+u_fifo_two          qh_fifo      2x2100      wrapper corner: two entries
 =================== ============ =========== =====================================
 
-The FIFOs alternate fill, drain and mixed phases, and each must have been full
-at least once by the end of the run. The run is reset once after 60,000
+The FIFOs alternate fill, drain and mixed phases, and the output, marker and
+entry FIFOs must each have been full at least once by the end of the run. The run is reset once after 60,000
 cycles and continues for another 15,000. ``make build/unit/mem/passed`` runs
 the testbench with the behavioural models, and
 ``make build/unit/mem_asap7/passed`` runs it with ``QH_ASAP7`` and the macro
 models. Both are part of ``make test`` and ``make coverage``.
 
-Sizes that no RAM of the block uses are not run. The flop arrays of the two
-RAM wrappers, the flop tail of ``qh_ram_1r1w`` and a padded last column of
-``qh_ram_1rw`` are therefore not exercised, and a RAM of a new size must be
-added to the testbench. The constant functions that choose the ASAP7 tiling
+A RAM of a new size must be added to the testbench. The constant functions that choose the ASAP7 tiling
 run only at elaboration and are excluded from the coverage figures
 (``dv/coverage/exclusions.txt``).
 

@@ -275,16 +275,23 @@ module tb_qh_mem;
   tb_qh_mem_1rw #(32, 256) u_1rw_shift (.*);
   tb_qh_mem_1rw #(128, 128) u_1rw_snapshot (.*);
   tb_qh_mem_1rw #(128, 1024) u_1rw_warm (.*);
+  tb_qh_mem_1rw #(100, 300) u_1rw_odd (.*);
+  tb_qh_mem_1rw #(16, 16) u_1rw_flops (.*);
 
   // two-port
   tb_qh_mem_1r1w #(1024, 1056) u_1r1w_acc (.*);
   tb_qh_mem_1r1w #(576, 32) u_1r1w_triangle (.*);
   tb_qh_mem_1r1w #(64, 1536) u_1r1w_out (.*);
+  tb_qh_mem_1r1w #(50, 200) u_1r1w_odd (.*);
+  tb_qh_mem_1r1w #(8, 64) u_1r1w_flops (.*);
 
   // fifos
   tb_qh_mem_fifo #(64, 1536) u_fifo_out (.*);
   tb_qh_mem_fifo #(9, 129) u_fifo_mark (.*);
   tb_qh_mem_fifo #(37, 5) u_fifo_entry (.*);
+  tb_qh_mem_fifo #(70, 64) u_fifo_ram (.*);
+  tb_qh_mem_fifo #(50, 100) u_fifo_odd (.*);
+  tb_qh_mem_fifo #(2100, 2) u_fifo_two (.*);
 
   initial begin
     rst_n = 0;
