@@ -165,8 +165,11 @@ Weaknesses
        ``stats_done``. A covariance export or statistics record that comes due
        in that cycle is skipped and counted, while the interface document,
        section Host memory, has the record done when that response arrives.
-       This was found by reading the RTL. No test places a due close or a
-       boundary in that cycle.
+       The top-level test ``export_due_after_response`` is listed as a known
+       failure. It holds that response and finds the next record skipped when
+       the response is given in the cycle in which the record comes due, for
+       statistics pairs, for a covariance record followed by a statistics
+       boundary and for either record kind followed by a close.
    * - Statistics collision in one cycle
      - A statistics record and a covariance export that come due in one cycle
        cannot be told apart at the ports from a statistics record that comes

@@ -401,7 +401,10 @@ void AxiMemory::drive(Harness& harness) {
     top.m_axi_rlast = 0;
   }
 
-  if (!bvalid_ && !write_responses_.empty()) bvalid_ = harness.uniform() >= stalls_.b;
+  if (!bvalid_ && !write_responses_.empty()) {
+    const bool offered = harness.uniform() >= stalls_.b;
+    bvalid_ = offered && (!response_gate || response_gate(write_responses_.front()));
+  }
   if (bvalid_) {
     const WriteBurst& burst = write_responses_.front();
     top.m_axi_bvalid = 1;

@@ -240,6 +240,8 @@ class AxiMemory {
   uint64_t write_bursts() const { return write_bursts_; }
   uint64_t read_beats() const { return read_beats_; }
   std::function<void(const WriteBurst&)> on_write;   // after the b response is accepted
+  // false keeps the response of the front write burst back in this cycle
+  std::function<bool(const WriteBurst&)> response_gate;
   std::function<void(unsigned id, uint64_t address, unsigned beats)> on_read;   // at ar
   std::vector<WriteBurst> write_log;
   bool keep_write_log = false;

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <optional>
 #include <set>
 #include <string>
 #include <vector>
@@ -12,6 +13,7 @@
 #include "cov_bench.h"
 #include "harness.h"
 #include "qh_regs.h"
+#include "stats_bench.h"
 
 using namespace qh;
 
@@ -676,4 +678,337 @@ QH_TEST(ring_busy_error, 1500000) {
   h.step(2 * kBeatsPerSpectrum);
   finish_stream(h);
   ring.findings.finish();
+}
+
+namespace {
+
+// write side after the last response
+
+constexpr uint64_t kDueStart = 30;
+constexpr uint64_t kDueFirstClose = kDueStart + 1023;
+constexpr unsigned kDuePairs = 10;
+constexpr uint64_t kDueGap = 64;
+constexpr uint64_t kPairGap = 700;
+constexpr uint64_t kFreeOffset = 2000;
+constexpr uint64_t kHeldOffset = 1500;
+constexpr uint64_t kRecordWindow = 4000;
+constexpr int kReach = 2;
+constexpr unsigned kCollideSteps = 5;
+
+// A record is done in the cycle its last response arrives, so a record that comes due in that cycle or
+// later must be written, and one that comes due before it is skipped.
+bool written_after(int offset) { return offset <= 0; }
+
+enum class Role { free, collide, cov_stats, stats_close, cov_close, target };
+
+struct Period {
+  Role role = Role::free;
+  int value = 0;   // collide: cycles before the header address, others: response less due cycle
+};
+
+struct Hold {
+  bool stats = false;
+  unsigned slot = 0;
+  std::function<std::optional<uint64_t>()> release;
+  std::string what;
+};
+
+struct Released {
+  uint64_t planned = 0;
+  uint64_t given = 0;
+  std::string what;
+};
+
+const char* role_name(Role role) {
+  switch (role) {
+    case Role::collide: return "collision";
+    case Role::cov_stats: return "covariance record, then statistics boundary";
+    case Role::stats_close: return "statistics record, then close";
+    case Role::cov_close: return "covariance record, then close";
+    case Role::target: return "close after a held record";
+    default: return "free";
+  }
+}
+
+uint64_t stats_last_burst() { return kStatsBase + uint64_t(qh_model::kStatsBeats - 1) / 16 * 128; }
+
+uint64_t cov_last_burst(unsigned slot) {
+  return kExportBase + slot * qh_model::kRecordStride + uint64_t(qh_model::kRecordBeats - 1) / 16 * 128;
+}
+
+}  // namespace
+
+// The last response of a record is held and given from two cycles before the next record comes due to two
+// cycles after. Statistics records come due at their boundary's sos beat. A close comes due in the cycle of
+// the statistics boundary that it meets in one cycle, which a sweep of boundaries across the close finds.
+// Statistics pairs run before the schedule is enabled, then every slot is unmapped and each close comes
+// alone after its hand-over, followed by one statistics boundary (STATS_PERIOD 32).
+QH_TEST(export_due_after_response, 900000) {
+  CovBench bench(h);
+  StatsBench stats(h, bench, kStatsBase);
+  RingFindings findings(h);
+  stats.program_base();
+  bench.export_setup(kExportBase, 0xffffffffu, 1);
+  stats.write_period(1);
+
+  // statistics pairs, then the close periods
+  std::vector<int> pair_offsets;
+  for (int round = 0; round < 2; ++round)
+    for (int d = -kReach; d <= kReach; ++d) pair_offsets.push_back(d);
+  std::shuffle(pair_offsets.begin(), pair_offsets.end(), h.rng());
+  const uint64_t pairs_end = 2 * kDuePairs + 2;
+
+  std::vector<Period> plan(4);
+  for (unsigned j = 1; j <= kCollideSteps; ++j) plan.push_back({Role::collide, int(j)});
+  std::vector<Period> sweeps;
+  for (Role role : {Role::cov_stats, Role::stats_close, Role::cov_close})
+    for (int d = -kReach; d <= kReach; ++d) sweeps.push_back({role, d});
+  std::shuffle(sweeps.begin(), sweeps.end(), h.rng());
+  for (const Period& sweep : sweeps) {
+    if (sweep.role == Role::cov_stats) {
+      plan.push_back(sweep);
+      continue;
+    }
+    // slot 0 closes earlier after its hand-over than the others, so no close of it is a target
+    if ((plan.size() + 1) % kSlots == 0) plan.push_back({});
+    plan.push_back(sweep);
+    plan.push_back({Role::target, sweep.value});
+  }
+  plan.resize(plan.size() + 2);
+  const uint64_t periods = plan.size();
+
+  auto handover = [](uint64_t k) { return kDueFirstClose + 32 * k + 1; };
+  auto stats_boundary = [&](uint64_t k) { return handover(k) + 1; };
+  const uint64_t spectra = handover(periods - 1) + 4;
+  for (uint64_t index = 0; index < spectra; ++index)
+    if (index < kDueFirstClose || (index - kDueFirstClose) % 32 != 0) bench.aborts[index] = {Abort::early_sos, 1};
+
+  // header address of a period's covariance record, from its hand-over
+  auto cov_header = [&](uint64_t k) -> std::optional<uint64_t> {
+    if (bench.boundaries() <= handover(k)) return std::nullopt;
+    const uint64_t at = bench.boundary_cycle(handover(k));
+    for (const CovSeen& record : stats.cov_records)
+      if (record.slot == k % kSlots && record.header_cycle >= at && record.header_cycle < at + kRecordWindow)
+        return record.header_cycle - at;
+    return std::nullopt;
+  };
+  auto stats_header = [&](uint64_t index) -> const StatsSeen* {
+    if (bench.boundaries() <= index) return nullptr;
+    const uint64_t at = bench.boundary_cycle(index);
+    const uint64_t end = bench.boundaries() > index + 1 ? bench.boundary_cycle(index + 1) : at + kRecordWindow;
+    for (const StatsSeen& record : stats.records)
+      if (record.header_cycle >= at && record.header_cycle < end) return &record;
+    return nullptr;
+  };
+
+  // header offset of slots 1 to 31 from the free periods, and where the close comes due from the collisions
+  std::optional<uint64_t> header_offset;
+  auto measured_header = [&]() -> uint64_t {
+    if (header_offset) return *header_offset;
+    std::set<uint64_t> seen;
+    for (uint64_t k = 1; k < 4; ++k) {
+      const auto offset = cov_header(k);
+      if (!offset) fail("free period " + num(k) + " wrote no covariance record");
+      seen.insert(*offset);
+    }
+    if (seen.size() != 1) fail("header address at " + num(seen.size()) + " different offsets from the hand-over");
+    header_offset = *seen.begin();
+    if (*header_offset <= kCollideSteps + 3) fail("header address too close to the hand-over for the collisions");
+    h.log("header address " + num(*header_offset) + " cycles after each hand-over");
+    return *header_offset;
+  };
+  std::optional<uint64_t> due_offset;
+  auto close_due = [&]() -> uint64_t {
+    if (due_offset) return *due_offset;
+    std::string pattern;
+    int last_cov = 0;
+    bool stats_seen = false;
+    for (uint64_t k = 0; k < periods; ++k) {
+      if (plan[k].role != Role::collide) continue;
+      const bool cov = cov_header(k).has_value(), stats_won = stats_header(stats_boundary(k)) != nullptr;
+      if (cov == stats_won) fail("collision " + num(plan[k].value) + " cycles before the header address: " +
+                                 (cov ? "both records written" : "neither record written"));
+      pattern += cov ? 'c' : 's';
+      if (cov && stats_seen) fail("covariance record wins after a statistics record in the collisions");
+      if (cov) last_cov = plan[k].value;
+      stats_seen |= !cov;
+    }
+    h.log("collisions from 1 to " + num(kCollideSteps) + " cycles before the header address: " + pattern);
+    if (last_cov == 0 || !stats_seen) fail("the collisions did not cross the close");
+    due_offset = measured_header() - uint64_t(last_cov);
+    h.log("a close comes due " + num(*due_offset) + " cycles after its hand-over");
+    return *due_offset;
+  };
+
+  // exact boundaries
+  auto planned_sos = [&](uint64_t index) -> std::optional<uint64_t> {
+    if (index >= 1 && index <= pairs_end) return bench.boundary_cycle(index - 1) + kPairGap;
+    if (index < stats_boundary(0) || (index - stats_boundary(0)) % 32 != 0) return std::nullopt;
+    const uint64_t k = (index - stats_boundary(0)) / 32;
+    if (k >= periods) return std::nullopt;
+    const uint64_t at = bench.boundary_cycle(handover(k));
+    switch (plan[k].role) {
+      case Role::collide: return at + measured_header() - uint64_t(plan[k].value);
+      case Role::cov_stats:
+      case Role::stats_close:
+      case Role::cov_close: return at + kHeldOffset;
+      default: return at + kFreeOffset;
+    }
+  };
+  h.source.sos_gate = [&](Harness& harness) {
+    const uint64_t next = bench.boundaries();
+    if (const auto planned = planned_sos(next)) {
+      if (harness.cycle() > *planned) fail("boundary " + num(next) + " missed its planned cycle " + num(*planned));
+      return harness.cycle() == *planned;
+    }
+    return harness.cycle() > harness.source.last_accept_cycle() + kDueGap;
+  };
+
+  // held responses
+  std::optional<Hold> hold;
+  std::vector<Released> released;
+  h.memory.response_gate = [&](const WriteBurst& burst) {
+    if (!hold || burst.address != (hold->stats ? stats_last_burst() : cov_last_burst(hold->slot))) return true;
+    const auto at = hold->release();
+    if (!at || h.cycle() < *at) return false;
+    released.push_back({*at, h.cycle(), hold->what});
+    hold.reset();
+    return true;
+  };
+  auto hold_record = [&](Hold next) {
+    if (hold) fail("a response is still held when the next hold starts (" + hold->what + ")");
+    hold = std::move(next);
+  };
+  bench.on_boundary = [&](uint64_t index) {
+    if (index >= 1 && index < pairs_end - 1 && index % 2 == 1) {
+      const int d = pair_offsets[index / 2];
+      hold_record({true, 0, [&bench, index, d]() -> std::optional<uint64_t> {
+                     return uint64_t(int64_t(bench.boundary_cycle(index) + kPairGap) + d);
+                   },
+                   "statistics pair at boundary " + num(index) + ", offset " + signed_offset(d)});
+      return;
+    }
+    if (index < handover(0) || (index - handover(0)) % 32 != 0) return;
+    const uint64_t k = (index - handover(0)) / 32;
+    if (k >= periods) return;
+    const Period period = plan[k];
+    const unsigned slot = unsigned(k % kSlots);
+    const std::string what = std::string(role_name(period.role)) + " in period " + num(k) + ", offset " +
+                             signed_offset(period.value);
+    if (period.role == Role::cov_stats) {
+      const uint64_t at = bench.boundary_cycle(index) + kHeldOffset;
+      const int d = period.value;
+      hold_record({false, slot, [at, d]() -> std::optional<uint64_t> { return uint64_t(int64_t(at) + d); }, what});
+    } else if (period.role == Role::stats_close || period.role == Role::cov_close) {
+      const uint64_t next = handover(k + 1);
+      hold_record({period.role == Role::stats_close, slot,
+                   [&bench, &close_due, next, d = period.value]() -> std::optional<uint64_t> {
+                     if (bench.boundaries() <= next) return std::nullopt;
+                     return uint64_t(int64_t(bench.boundary_cycle(next) + close_due()) + d);
+                   },
+                   what});
+    }
+  };
+
+  // pairs, then the schedule from boundary kDueStart and records due at each hand-over's next boundary
+  bench.start(SourceRate::full, spectra);
+  if (!bench.wait_boundaries(pairs_end, 200000)) fail("stream stalled in the statistics pairs");
+  h.step(kPairGap / 2);
+  stats.write_period(0);
+  if (!bench.wait_boundaries(kDueStart, 200000)) fail("stream stalled before the enable");
+  bench.enable(true);
+  require(bench.boundaries() == kDueStart, "enable written after boundary " + num(bench.boundaries() - 1));
+  if (!bench.wait_boundaries(kDueStart + 2, 20000)) fail("stream stalled after the enable");
+  h.step(30);
+  stats.write_period(32);
+  bench.finish(kFreeOffset + 2000);
+  h.source.sos_gate = nullptr;
+  h.memory.response_gate = nullptr;
+  bench.on_boundary = nullptr;
+
+  // every held response given in its planned cycle
+  require(!hold, "a response was still held at the end (" + (hold ? hold->what : std::string()) + ")");
+  require(released.size() == kDuePairs + sweeps.size(), num(released.size()) + " responses held, expected " +
+                                                            num(kDuePairs + sweeps.size()));
+  for (const Released& held : released)
+    require(held.given == held.planned, held.what + ": response given at cycle " + num(held.given) + ", planned " +
+                                            num(held.planned));
+
+  // outcomes against the documents
+  stats.associate();
+  unsigned cov_skips = 0;
+  std::string pair_line;
+  for (unsigned m = 0; m < kDuePairs; ++m) {
+    const uint64_t index = 2 * m + 2;
+    const int d = pair_offsets[m];
+    const StatsSeen* record = stats_header(index);
+    const bool written = record && record->finished;
+    pair_line += " " + signed_offset(d) + (written ? " w" : " -");
+    if (!written_after(d)) stats.expected_skips.insert(index);
+    findings.check(written == written_after(d),
+                   "statistics record due at boundary " + num(index) + " with the last response of the one before " +
+                       signed_offset(d) + " cycles from it: " + (written ? "written" : "skipped"));
+  }
+  h.log("statistics pairs, response less due cycle and record:" + pair_line);
+
+  std::map<Role, std::string> lines;
+  for (uint64_t k = 0; k < periods; ++k) {
+    const Period& period = plan[k];
+    const uint64_t at = bench.boundary_cycle(handover(k));
+    const bool cov = cov_header(k).has_value();
+    const StatsSeen* stats_record = stats_header(stats_boundary(k));
+    const bool stats_written = stats_record && stats_record->finished;
+    bool want_cov = true, want_stats = true;
+    switch (period.role) {
+      case Role::collide:
+        want_cov = cov;
+        want_stats = !cov;
+        break;
+      case Role::cov_stats: want_stats = written_after(period.value); break;
+      case Role::cov_close: want_stats = false; break;
+      case Role::target: want_cov = written_after(period.value); break;
+      default: break;
+    }
+    const std::string offset = " " + signed_offset(period.value);
+    if (period.role == Role::target) lines[plan[k - 1].role] += offset + (cov ? " w" : " -");
+    if (period.role == Role::cov_stats) lines[period.role] += offset + (stats_written ? " w" : " -");
+    if (!want_stats) stats.expected_skips.insert(stats_boundary(k));
+    if (!want_cov) {
+      stats.cov_skip(at + 1, at + kPassSlack);
+      ++cov_skips;
+    }
+    const std::string name = std::string(role_name(period.role)) + " in period " + num(k) + " (slot " +
+                             num(k % kSlots) + ", offset " + signed_offset(period.value) + ")";
+    findings.check(cov == want_cov, name + ": covariance record " + (cov ? "written" : "skipped"));
+    findings.check(stats_written == want_stats,
+                   name + ": statistics record " + (stats_written ? "written" : "skipped"));
+  }
+  for (const auto& [role, line] : lines)
+    h.log(std::string(role_name(role)) + ", response less due cycle and record:" + line);
+
+  // records against the models, and the counters
+  try {
+    stats.check(false);
+  } catch (const TestFailure& failure) {
+    findings.check(false, failure.what());
+  }
+  RecordSummary exports;
+  try {
+    exports = bench.check_records(true);
+  } catch (const TestFailure& failure) {
+    findings.check(false, failure.what());
+  }
+  findings.check(exports.unmatched_due == cov_skips && exports.truncated == 0 && exports.abandoned == 0,
+                 num(exports.unmatched_due) + " covariance exports missing, " + num(cov_skips) + " expected");
+  try {
+    stats.check_counter_reads();
+  } catch (const TestFailure& failure) {
+    findings.check(false, failure.what());
+  }
+  const uint32_t export_done = h.axil.read(QH_CNT_EXPORT_DONE), export_skipped = h.axil.read(QH_CNT_EXPORT_SKIPPED);
+  findings.check(export_done == exports.complete && export_skipped == exports.unmatched_due,
+                 "CNT_EXPORT_DONE " + num(export_done) + " and CNT_EXPORT_SKIPPED " + num(export_skipped) + ", " +
+                     num(exports.complete) + " records written and " + num(exports.unmatched_due) + " missing");
+  h.log("covariance records: " + num(exports.complete) + " written, " + num(exports.unmatched_due) + " skipped");
+  findings.finish();
 }
