@@ -273,7 +273,8 @@ accumulator grant, and a write response in the cycle after it is owed) and the
 export period 1. The harness tracks which record runs, starting a covariance
 record on a due close and otherwise a statistics record on its due strobe, and
 its state must agree with ``stats_busy`` and with the done events of both
-kinds. While a record runs, an address or a write beat must be accepted at
+kinds. A record may start in the cycle that reports the one before it done,
+where ``stats_busy`` is already low. While a record runs, an address or a write beat must be accepted at
 least once in every 8 cycles, and a covariance record must hold at most 530
 beats in 34 bursts and a statistics record at most 159 beats in 10 bursts.
 Held over a whole record, these would bound an export to

@@ -168,3 +168,32 @@ Second reading
      - A substituted basis vector is orthogonalized against the other columns
        and normalized before R·V, and lambda is summed over kept columns only.
      - ``review_collapse_rank``, solver unit bench
+
+Findings on the RTL
+-------------------
+
+Reading the RTL against the interface document raised the case below after
+the design was complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - ``qh_dma_export`` spends the cycle after a record's last write response
+       in its finish state, where it raises ``export_done`` or ``stats_done``
+       but counts as busy. A covariance export or statistics record that comes
+       due in that cycle is skipped and counted, although the record before it
+       is done when that response arrives.
+     - Minor
+     - The finish state counts as idle, so a record due in it starts there,
+       and the row buffer and hold counter are cleared in it as in idle. The
+       timeout skip of a record is taken in the cycle of its last response,
+       where a record due in the same cycle is still skipped as busy, so both
+       skips of one kind can still fall in one cycle and are both reported.
+     - ``export_due_after_response``

@@ -159,17 +159,6 @@ Weaknesses
        beyond the rank do not enter the projection, and the gap is the 12-bit
        rounding of the weights, because the same projector rounded by the
        same rule gives -52.3 dB.
-   * - Write side busy after the last response
-     - ``qh_dma_export`` stays busy for the cycle after the response to a
-       record's last burst, in which it raises ``export_done`` or
-       ``stats_done``. A covariance export or statistics record that comes due
-       in that cycle is skipped and counted, while the interface document,
-       section Host memory, has the record done when that response arrives.
-       The top-level test ``export_due_after_response`` is listed as a known
-       failure. It holds that response and finds the next record skipped when
-       the response is given in the cycle in which the record comes due, for
-       statistics pairs, for a covariance record followed by a statistics
-       boundary and for either record kind followed by a close.
    * - Statistics collision in one cycle
      - A statistics record and a covariance export that come due in one cycle
        cannot be told apart at the ports from a statistics record that comes

@@ -980,6 +980,26 @@ which must fail.
        ``STATS_PERIOD`` 1 with a boundary 40 cycles after a due one (skipped
        while the record is on the bus), and ``STATS_PERIOD`` 0 (no record).
        The counters of both kinds must equal the records.
+   * - export_due_after_response
+     - The last write response of a record is held and given from 2 cycles
+       before the next record comes due to 2 cycles after, the offsets in
+       random order. A record is done in the cycle its last response arrives,
+       so the next record must be written when that response comes in its due
+       cycle or earlier and skipped and counted when it comes later. Ten pairs
+       of statistics records at ``STATS_PERIOD`` 1 run first, each offset
+       twice, with each due sos placed exactly 700 cycles after the one
+       before. Then
+       every slot is unmapped and exported, spectra are cut as in
+       stats_export_collisions, and ``STATS_PERIOD`` 32 puts one due sos after
+       each hand-over. The test finds each header address from the hand-over
+       and takes a close's due cycle as that of the statistics sos that it
+       meets in one cycle, where the covariance record wins, from a sweep of
+       that sos across the close. It then holds a covariance record's
+       response against the next due sos, and a statistics or covariance
+       record's response against the next close, each offset once. Every
+       record is checked against the models, together with the written and
+       skipped records of both kinds and all counters. The test is in
+       ``dv/tb/tests_export_ring.cpp`` and simulates about 260,000 cycles.
    * - stats_aw_timeout
      - ``AW_TIMEOUT`` 64 and ``awready`` held for 40, 200 and 3,000 cycles
        from three due boundaries. The first record is written, the other two

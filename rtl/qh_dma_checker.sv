@@ -154,23 +154,20 @@ module qh_dma_checker
   // skips owed, one per due that did not start and one per record that ended timed out
   // Two causes in one cycle are reported in the two cycles that follow.
   logic stats_busy_q;
-  logic stats_done_q;
   logic stats_missed_q;
   logic stats_timed_out;
   logic [1:0] skips_owed_q;
   logic [2:0] skips_owed;
-  assign stats_timed_out = stats_busy_q && !stats_busy && !stats_done_q;
+  assign stats_timed_out = stats_busy_q && !stats_busy && !stats_done;
   assign skips_owed = 3'(skips_owed_q) + 3'(stats_missed_q) + 3'(stats_timed_out);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stats_busy_q   <= 1'b0;
-      stats_done_q   <= 1'b0;
       stats_missed_q <= 1'b0;
       skips_owed_q   <= '0;
     end else begin
       stats_busy_q   <= stats_busy;
-      stats_done_q   <= stats_done;
       stats_missed_q <= stats_due && !stats_start;
       skips_owed_q   <= 2'(skips_owed - 3'(stats_skipped));
     end
@@ -188,7 +185,7 @@ module qh_dma_checker
   stats_alone :
   assert property (@(posedge clk) disable iff (!rst_n) stats_busy |-> !export_hold && !export_done);
   stats_done_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) stats_done |-> stats_busy ##1 !stats_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) stats_done |-> $fell(stats_busy));
 
   // record beats read ahead, within the buffer
   stats_read_range :

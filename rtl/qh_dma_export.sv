@@ -78,6 +78,7 @@ module qh_dma_export
   } state_e;
 
   state_e state;
+  logic idle;
   logic stats_record;
   // the export has no use for the magnitude OR
   // verilator lint_off UNUSEDSIGNAL
@@ -100,6 +101,9 @@ module qh_dma_export
   logic close_enabled;
   logic close_restart;
   logic close_due;
+  // the finish cycle follows the last response, so a record can start in it
+  assign idle = state == StIdle || state == StFinish;
+
   assign count_restart = {NumSlots{export_period_written}} | (export_enable & ~export_enable_q);
   assign close_enabled = close.valid && export_enable[close.info.slot];
   assign close_restart = count_restart[close.info.slot];
@@ -195,7 +199,7 @@ module qh_dma_export
       buffer_row   <= '0;
       row_buffer   <= '0;
     end else begin
-      if (state == StIdle) buffer_valid <= 1'b0;
+      if (idle) buffer_valid <= 1'b0;
       if (acc.req && acc.gnt) read_pending <= 1'b1;
       if (acc.rvalid && read_pending) begin
         read_pending <= 1'b0;
@@ -213,7 +217,7 @@ module qh_dma_export
 
   always_ff @(posedge clk) begin
     if (!rst_n) hold_cycles <= '0;
-    else if (state == StIdle) hold_cycles <= '0;
+    else if (idle) hold_cycles <= '0;
     else if (hold_cycles != HoldWidth'(HoldLimit)) hold_cycles <= hold_cycles + 1'b1;
   end
 
@@ -225,9 +229,11 @@ module qh_dma_export
   logic all_responses;
   logic aw_take;
   logic b_take;
+  logic last_response;
   assign aw_take = awvalid && awready;
   assign b_take = bvalid && bready;
   assign all_responses = outstanding == '0 || (outstanding == OutstandingWidth'(1) && b_take);
+  assign last_response = state == StWaitResponses && all_responses && !(wvalid && !wready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,7 +259,12 @@ module qh_dma_export
       if (wvalid && wready) wvalid <= 1'b0;
 
       unique case (state)
-        StIdle: begin
+        StIdle, StFinish: begin
+          if (state == StFinish) begin
+            if (stats_record) stats_sequence <= stats_sequence + 16'd1;
+            else sequence_number <= sequence_number + 16'd1;
+            state <= StIdle;
+          end
           if (close_due || stats_due) begin
             stats_record <= !close_due;
             burst <= '0;
@@ -334,13 +345,7 @@ module qh_dma_export
         end
 
         StWaitResponses: begin
-          if (all_responses && !(wvalid && !wready)) state <= StFinish;
-        end
-
-        StFinish: begin
-          if (stats_record) stats_sequence <= stats_sequence + 16'd1;
-          else sequence_number <= sequence_number + 16'd1;
-          state <= StIdle;
+          if (last_response) state <= StFinish;
         end
 
         default: state <= StIdle;
@@ -362,10 +367,8 @@ module qh_dma_export
   logic busy_skip;
   logic timeout_skip;
   logic deferred_skip;
-  logic idle;
-  assign idle = state == StIdle;
   assign busy_skip = close_due && !idle;
-  assign timeout_skip = state == StFinish && timed_out && !stats_record;
+  assign timeout_skip = last_response && timed_out && !stats_record;
 
   always_ff @(posedge clk) begin
     if (!rst_n) deferred_skip <= 1'b0;
@@ -386,7 +389,7 @@ module qh_dma_export
   logic stats_deferred_skip;
   assign stats_start = stats_due && idle && !close_due;
   assign stats_busy_skip = stats_due && !stats_start;
-  assign stats_timeout_skip = state == StFinish && timed_out && stats_record;
+  assign stats_timeout_skip = last_response && timed_out && stats_record;
   assign stats_busy = !idle && stats_record;
   assign stats_done = state == StFinish && !timed_out && stats_record;
 

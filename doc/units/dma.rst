@@ -75,14 +75,16 @@ count, so it leaves the count at 1, or is due if the period is 0 or 1. The
 restart is applied after the add and compare rather than before them, because
 ``close.info`` starts the unit's worst setup path.
 
-A record starts in a cycle in which the write side is idle. ``close.valid``
-for a slot whose export is due starts a covariance record, and otherwise
-``csr.stats_due`` starts a statistics record. A close that is due while the
-write side is busy is skipped, and so is a statistics record that is due while
-it is busy or in the cycle a covariance record starts. Each burst address is
-followed by its beats before the next address is raised, and the address of
-the last burst waits until every earlier burst has its response, so the status
-beat lands last.
+A record starts in a cycle in which the write side is idle. The cycle after
+the response to a record's last burst, in which the record is reported done,
+counts as idle, so a record that comes due in that cycle is started there.
+``close.valid`` for a slot whose export is due starts a covariance record, and
+otherwise ``csr.stats_due`` starts a statistics record. A close that is due
+while the write side is busy is skipped, and so is a statistics record that is
+due while it is busy or in the cycle a covariance record starts. Each burst
+address is followed by its beats before the next address is raised, and the
+address of the last burst waits until every earlier burst has its response, so
+the status beat lands last.
 
 While the first address of a record waits for ``awready``, a counter runs
 against ``AW_TIMEOUT`` (0 disables it). If it expires, the address is still
@@ -95,13 +97,14 @@ of every record, a skipped one included.
 ============================= ============================================================
 event                         cycle
 ============================= ============================================================
-``export_done``               covariance record ended, a truncated one included
-``export_truncated``          covariance record ended truncated
+``export_done``               cycle after the last response of a covariance record, a
+                              truncated one included
+``export_truncated``          cycle after the last response of a truncated covariance record
 ``export_skipped``            cycle after a due close finds the write side busy, or after
-                              a timed-out covariance record ends
-``stats_done``                statistics record ended
+                              the last response of a timed-out covariance record
+``stats_done``                cycle after the last response of a statistics record
 ``stats_skipped``             cycle after a due statistics record does not start, or after
-                              a timed-out statistics record ends
+                              the last response of a timed-out statistics record
 ``write_error``               a write response other than OKAY
 ============================= ============================================================
 

@@ -249,6 +249,7 @@ module qh_dma_export_formal
   end
 
   // progress: no stall while a record runs, and a bounded record of either kind
+  // The cycle that reports a record done is free, so the next record may start in it.
   if (ReadyBus) begin : g_progress
     logic close_due;
     logic busy;
@@ -265,14 +266,13 @@ module qh_dma_export_formal
         gap <= '0;
         beats <= '0;
         bursts <= '0;
-      end else if (!busy) begin
+      end else if (!busy || export_done || stats_done) begin
         busy <= close_due || stats_due;
         stats_record <= !close_due;
         gap <= '0;
         beats <= '0;
         bursts <= '0;
       end else begin
-        if (export_done || stats_done) busy <= 1'b0;
         gap <= aw_take || w_take ? '0 : gap + 1'b1;
         beats <= beats + 10'(w_take);
         bursts <= bursts + 6'(aw_take);
@@ -283,7 +283,7 @@ module qh_dma_export_formal
       if (started && rst_n) begin
         a_done_when_busy : assert (!export_done || (busy && !stats_record));
         a_stats_done_when_busy : assert (!stats_done || (busy && stats_record));
-        a_stats_busy : assert (stats_busy == (busy && stats_record));
+        a_stats_busy : assert (stats_busy == (busy && stats_record && !stats_done));
         a_gap : assert (gap < GapLimit);
         a_beats : assert (beats <= (stats_record ? 10'(StatsBeats) : 10'(RecordBeats)));
         a_bursts : assert (bursts <= (stats_record ? 6'(StatsBurstCount) : 6'(BurstCount)));
