@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second reading of the
-plan and the requirements raised further cases, and a reading of the register
-and boundary paths of the RTL against the interface document raised case 19.
-Case 20 was found by a top-level test.
+plan and the requirements raised further cases. Cases 19 to 21 were found in
+the finished RTL, by reading it against the interface document and by
+top-level tests written from that document.
 Each row gives the failing case as found, its severity, the fix carried into
 the design, and the test that covers it. A row whose test has not been written
 says so.
@@ -173,8 +173,8 @@ Second reading
        and normalized before R·V, and lambda is summed over kept columns only.
      - ``review_collapse_rank``, solver unit bench
 
-Register writes at a boundary
------------------------------
+Findings on the RTL
+-------------------
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +212,16 @@ Register writes at a boundary
        masks only the carried marks not shown as new. The mask still keeps a
        carried mark from acting twice (case 17).
      - ``schedule_restart_after_start``, ingest and sched unit benches
+   * - 21
+     - ``qh_dma_export`` spends the cycle after a record's last write response
+       in its finish state, where it raises ``export_done`` or ``stats_done``
+       but counts as busy. A covariance export or statistics record that comes
+       due in that cycle is skipped and counted, although the record before it
+       is done when that response arrives.
+     - Minor
+     - The finish state counts as idle, so a record due in it starts there,
+       and the row buffer and hold counter are cleared in it as in idle. The
+       timeout skip of a record is taken in the cycle of its last response,
+       where a record due in the same cycle is still skipped as busy, so both
+       skips of one kind can still fall in one cycle and are both reported.
+     - ``export_due_after_response``
