@@ -201,10 +201,11 @@ Weaknesses
        drop count is not affected. Both cases were found by reasoning and
        reproduced by probe tests that are not in the test list.
    * - Hit counts of forked runs
-     - The solver tests that fork their first run write one coverage file
-       from each process, so the merged hit counts of the points reached
-       before the fork are counted twice. Whether a point is hit is not
-       affected.
+     - The solver tests that fork their first run, and
+       ``regs_meet_window_solver``, which forks its run without window reads,
+       write one coverage file from each process, so the merged hit counts of
+       the points reached before the fork are counted twice. Whether a point
+       is hit is not affected.
    * - Order of commit request and close in ``solver_commit_then_stale``
      - The test lets the hand-over sos through a fixed 1,200 cycles after the
        SOLVE_DONE interrupt. With the present design the commit request then
@@ -244,5 +245,4 @@ Weaknesses
        ``regs_meet_table_pending`` and ``regs_meet_window_load`` check the
        last two as assumptions, on the quiescent and shift windows during
        weight loads only, and the design meets them. No test drives the
-       ``STALE_SLOTS`` case or reads the projected, bank shift or warm-start
-       windows while the solver writes them.
+       ``STALE_SLOTS`` case.

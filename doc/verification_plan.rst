@@ -863,6 +863,33 @@ does not fall) and by no later one.
        ``RING_HEAD`` equals ``RING_TAIL`` with ``RING_STATUS.BUSY`` low.
        The output is bit-exact with one set per channel and spectrum, and at
        least one read must see its word change while the load is under way.
+   * - regs_meet_window_solver
+     - Channel 200 is mapped to slot 2 and carries, in the slot's first
+       window, samples of +-90 on one input k (by seed) alone, with input at
+       one beat a cycle throughout, so the solve with one column, alpha 4 and
+       tolerance 0 gives Q = e_k. From four spectra before the close to three
+       spectra after the commit, reads run back to back over two words of
+       each beam in bank 1 (input k and one input of another row), the bank 1
+       shift word, one element of each stored word of warm-start column 0
+       (element k among them), and four words that nothing writes (two in
+       bank 0, the bank 0 shift word and one element of warm-start column 1).
+       A run of the same stimulus without the reads, forked four spectra
+       before the close, gives the cycle of the ``SOLVE_DONE`` interrupt. The
+       reads are placed by it on the warm-start words, taken from both ends
+       of the column in turn, from 400 cycles before it to 40 after, and on
+       bank 1 and its shift word for the 2,000 cycles after that. Every read
+       must answer OKAY within 1,024 cycles with the word before the solve or
+       the word after it, no word may read the old value after the new one,
+       and the words that nothing writes must keep theirs. Afterwards bank 1
+       must equal the quiescent set with input k zeroed, its shift word the
+       channel's, and warm-start column 0 must be zero except element k of
+       unit magnitude (within 1%). In bank 1 and in warm-start column 0, at
+       least one read must return an old word after another word of the same
+       window has returned its new one. The interrupt cycle, the first
+       spectrum on bank 1, a hash of every output beat, ``SLOT_RESULT``
+       (valid, rank 1, eight iterations, column 0 kept), ``SLOT_STATUS`` and
+       the commit and outcome counters must equal those of the run without
+       the reads, and the output is bit-exact against the model.
    * - regs_meet_table_pending
      - Slots 3, 6 and 9 active, then in mid spectrum a shadow write and a
        commit. Behind the pending commit, channel 20 is moved from slot 6 to
@@ -893,12 +920,15 @@ Where the documents leave a choice, these tests assume the following.
 * The upper 32 bits of the 64-bit word that carries a weight set's shift word
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
 
-The three tests from regs_meet_read_write on are in
+The four tests from regs_meet_read_write on are in
 ``dv/tb/tests_reg_meet.cpp``. Where the interface document gives no outcome,
 they assume the following.
 
 * A memory window read returns each word as it was before or after the write
   that meets it, and a word never reads an older set after a newer one.
+* A memory window read is answered within 1,024 cycles, one spectrum at one
+  beat a cycle. The interface document gives no bound, so this is a
+  generous limit chosen by the test and not a figure of the design.
 * A second GO while a commit is pending joins that commit, and a write of
   ``TABLE_COMMIT`` with GO clear neither requests nor cancels a commit.
 * A second channel on a slot is looked for in the shadow, so a slot freed in

@@ -1,8 +1,18 @@
+#include <fcntl.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <filesystem>
 #include <functional>
 #include <map>
 #include <optional>
+#include <random>
 #include <string>
+#include <system_error>
+#include <type_traits>
 #include <vector>
 
 #include "Vqh_top.h"
@@ -400,4 +410,410 @@ QH_TEST(regs_meet_table_pending, 700000) {
   table.pending(false, "after the last commit");
   table.check(channels, "after the last commit");
   findings.finish(h, "regs_meet_table_pending");
+}
+
+namespace {
+
+// a child process must not write into the parent's trace file
+void discard_trace(Harness& h) {
+  if (h.options().trace.empty()) return;
+  const int null = open("/dev/null", O_WRONLY);
+  for (const auto& entry : std::filesystem::directory_iterator("/proc/self/fd")) {
+    std::error_code error;
+    const auto target = std::filesystem::read_symlink(entry.path(), error);
+    if (!error && std::filesystem::equivalent(target, h.options().trace, error))
+      dup2(null, std::stoi(entry.path().filename().string()));
+  }
+}
+
+// The run without window reads is forked from the run with them, as the solver tests fork their first run.
+// The child hands back one value, writes its own coverage file and leaves with _exit.
+template <typename Value>
+Value run_forked(Harness& h, const std::function<Value()>& body) {
+  static_assert(std::is_trivially_copyable_v<Value>);
+  int link[2];
+  if (pipe(link) != 0) fail("no pipe for the forked run");
+  std::fflush(stdout);
+  h.top().prepareClone();
+  const pid_t child = fork();
+  h.top().atClone();
+  if (child < 0) fail("fork of the run without window reads failed");
+
+  if (child == 0) {
+    close(link[0]);
+    discard_trace(h);
+    int status = 1;
+    try {
+      const Value value = body();
+      if (write(link[1], &value, sizeof value) == ssize_t(sizeof value)) status = 0;
+    } catch (const std::exception& error) {
+      h.log(std::string("run without window reads failed: ") + error.what());
+    }
+    h.top().final();
+    std::fflush(stdout);
+    _exit(status);
+  }
+
+  close(link[1]);
+  Value value{};
+  const ssize_t got = read(link[0], &value, sizeof value);
+  close(link[0]);
+  int status = 0;
+  if (waitpid(child, &status, 0) != child || !WIFEXITED(status) || WEXITSTATUS(status) != 0 ||
+      got != ssize_t(sizeof value))
+    fail("the forked run without window reads did not finish");
+  return value;
+}
+
+enum class WordKind { projected, bank_shift, warm, unchanged };
+
+struct SolverWord {
+  std::string name;
+  uint32_t address = 0;
+  WordKind kind = WordKind::unchanged;
+  uint32_t expected = 0;   // the reference value after the solve, projected and bank shift words only
+  uint32_t before = 0;
+  std::optional<uint32_t> written;
+  uint64_t last_old_issue = 0, first_new_return = kNever;
+};
+
+// what the solve leaves, in both runs
+struct SolveOutcome {
+  uint64_t solve_done = 0;   // cycle in which irq rose on SOLVE_DONE
+  uint64_t irq_rises = 0;
+  uint64_t switch_spectrum = kNever;
+  uint64_t output_hash = 0, output_beats = 0;
+  uint32_t result = 0, status = 0, applied = 0, discarded = 0, solved = 0, solves_done = 0;
+};
+
+struct OutputHash {
+  uint64_t hash = 1469598103934665603ull, beats = 0;
+
+  void sample(Harness& h) {
+    Vqh_top& top = h.top();
+    if (!top.m_axis_tvalid || !top.m_axis_tready) return;
+    for (uint64_t part : {uint64_t(top.m_axis_tdata), uint64_t(top.m_axis_tuser) << 1 | top.m_axis_tlast}) {
+      hash ^= part;
+      hash *= 1099511628211ull;
+    }
+    ++beats;
+  }
+};
+
+}  // namespace
+
+// projected bank, bank shift and warm-start reads of the solved slot, back to back from before the close to
+// after the commit, against a forked run of the same stimulus without them
+QH_TEST(regs_meet_window_solver, 1800000) {
+  constexpr unsigned kChannel = 200, kSlot = 2, kWindow = 1024;
+  constexpr unsigned kLastSpectrum = 32 * kSlot + kWindow;   // spectrum 0 applies the table, the schedule starts at 1
+  constexpr unsigned kEndSpectrum = kLastSpectrum + 100;
+  constexpr uint64_t kReadBound = kBeatsPerSpectrum;
+  constexpr uint64_t kStoreLead = 400, kStoreTail = 40, kProjectorSpan = 2000;
+  Findings findings;
+  std::mt19937_64 stimulus(h.rng()());
+  const unsigned input = unsigned(h.rng()() % kInputs);
+
+  // the nulled channel and three others, and the reference projection
+  const WeightSet nulled = nulled_channel_weights(h, input);
+  load_ring(h, kMeetRingBase, kMeetWeightBase,
+            {{kChannel, nulled}, {kChannel - 1, random_weight_set(h.rng())}, {3, random_weight_set(h.rng())},
+             {255, random_weight_set(h.rng())}});
+  WeightSet projected = nulled;
+  for (unsigned b = 0; b < kBeams; ++b) projected.w[b][input] = {0, 0};
+
+  // one column, alpha 4, tolerance 0
+  h.axil.write(QH_SOLVER_COLUMNS, 1);
+  h.axil.write(QH_SOLVER_MAX_ITER, 8);
+  h.axil.write(QH_SOLVER_TOLERANCE, 0);
+  h.axil.write(QH_SOLVER_COLLAPSE, 16);
+  h.axil.write(QH_SOLVER_ALPHA, 4 << 8);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_SOLVE_DONE_MASK);
+  h.axil.write(QH_TABLE_WRITE, map_entry(kChannel, kSlot));
+  require(h.model.slot_write(kChannel, kSlot), "model refused the mapping");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.model.slot_commit();
+
+  h.source.set_rate(SourceRate::full);
+  h.source.push_spectrum(random_spectrum(stimulus, 100));
+  require(h.drain(20000), "first spectrum not delivered");
+  h.axil.write(QH_CONTROL, QH_CONTROL_ENABLE_MASK);
+  const unsigned projected_version = h.model.add_version(kChannel, projected, kLastSpectrum + 1);
+
+  // the solved window carries +-90 on the nulled input alone
+  uint64_t pushed = 1;
+  h.source.set_feeder([&](StreamSource& source) {
+    if (pushed > kEndSpectrum) return false;
+    Spectrum spectrum = random_spectrum(stimulus, 100);
+    if (pushed <= kLastSpectrum) {
+      spectrum[kChannel] = Vector{};
+      spectrum[kChannel][input] = {stimulus() % 2 ? 90 : -90, stimulus() % 2 ? 90 : -90};
+    }
+    source.push_spectrum(spectrum);
+    ++pushed;
+    return true;
+  });
+  OutputHash output;
+  h.monitors.push_back([&output](Harness& harness) { output.sample(harness); });
+
+  // bank 1: the nulled input of every beam and one more input, so that every row is read
+  auto projected_address = [](unsigned bank, unsigned beam, unsigned element) {
+    return QH_PROJECTED_BASE + 4 * (bank * 8192 + kSlot * 256 + beam * 32 + element);
+  };
+  auto warm_address = [](unsigned column, unsigned element) {
+    return QH_WARM_Q_BASE + 4 * (kSlot * 128 + column * 32 + element);
+  };
+  std::vector<SolverWord> words;
+  for (unsigned b = 0; b < kBeams; ++b) {
+    unsigned other = 8 * (b % 4) + unsigned(h.rng()() % kInputsPerBeat);
+    if (other == input) other = 8 * (b % 4) + (other + 1) % kInputsPerBeat;
+    for (unsigned i : {input, other})
+      words.push_back({"bank 1 beam " + num(b) + " input " + num(i), projected_address(1, b, i), WordKind::projected,
+                       weight_window_word(projected.w[b][i])});
+  }
+  words.push_back({"bank 1 shift", QH_BANK_SHIFT_BASE + 4 * (32 + kSlot), WordKind::bank_shift, nulled.shift});
+
+  // one element of each stored warm-start word of column 0
+  for (unsigned group = 0; group < kInputs / 4; ++group) {
+    const unsigned element = group == input / 4 ? input : 4 * group + unsigned(h.rng()() % 4);
+    words.push_back({"warm-start column 0 element " + num(element), warm_address(0, element), WordKind::warm});
+  }
+
+  // the active bank and a column the one-column solve leaves alone
+  const unsigned beam = unsigned(h.rng()() % kBeams);
+  words.push_back({"bank 0 beam " + num(beam) + " input " + num(input), projected_address(0, beam, input)});
+  words.push_back({"bank 0 beam " + num(beam) + " input " + num((input + 9) % kInputs),
+                   projected_address(0, beam, (input + 9) % kInputs)});
+  words.push_back({"bank 0 shift", QH_BANK_SHIFT_BASE + 4 * kSlot});
+  words.push_back({"warm-start column 1 element " + num(input), warm_address(1, input)});
+
+  // every read answers OKAY within the bound, with the word before or after the design's write
+  uint64_t longest = 0;
+  std::map<WordKind, uint64_t> partial;
+  struct Timing {
+    WordKind kind;
+    uint64_t issued, latency;
+  };
+  std::vector<Timing> timings;
+  auto read_word = [&](SolverWord& word, bool first) {
+    h.axil.start_read(word.address);
+    const uint64_t issued = h.cycle();
+    if (!h.wait([&] { return !h.axil.read_busy(); }, kReadBound)) {
+      findings.check(false, word.name + " read issued in cycle " + num(issued) + " not answered within " +
+                                num(kReadBound) + " cycles");
+      require(h.wait([&] { return !h.axil.read_busy(); }, 40 * kReadBound), word.name + " read never answered");
+    }
+    const uint32_t value = h.axil.last_read_data();
+    longest = std::max(longest, h.axil.last_read_latency());
+    timings.push_back({word.kind, issued, h.axil.last_read_latency()});
+    findings.check(h.axil.last_read_resp() == AxiResp::okay,
+                   word.name + " read answered resp " + num(unsigned(h.axil.last_read_resp())));
+    if (first) {
+      word.before = value;
+      return;
+    }
+    const std::string seen = word.name + " read issued in cycle " + num(issued) + " returned " + hex(value);
+    const bool changes = word.kind != WordKind::unchanged;
+    if (value != word.before) {
+      if (!changes) {
+        findings.check(false, seen + ", the word was " + hex(word.before) + " and nothing writes it");
+        return;
+      }
+      if (word.kind != WordKind::warm && value != word.expected) {
+        findings.check(false, seen + ", neither the word before " + hex(word.before) + " nor the reference " +
+                                  hex(word.expected));
+        return;
+      }
+      if (word.written && value != *word.written) {
+        findings.check(false, seen + " after " + hex(*word.written) + ", a third value");
+        return;
+      }
+      word.written = value;
+      word.first_new_return = std::min(word.first_new_return, h.cycle());
+    } else if (changes) {
+      findings.check(!word.written, seen + ", the word before the write, after it had read " +
+                                        hex(word.written.value_or(0)));
+      word.last_old_issue = issued;
+      // another word of the same window already reads new
+      for (const SolverWord& other : words)
+        if (&other != &word && other.kind == word.kind && other.written) {
+          ++partial[word.kind];
+          break;
+        }
+    }
+  };
+
+  // the words before the window closes
+  if (!h.wait([&] { return h.model.spectra_started > kLastSpectrum - 200; }, 1400000)) fail("stream stalled");
+  for (SolverWord& word : words) read_word(word, true);
+  for (const SolverWord& word : words)
+    if (word.kind != WordKind::warm && word.kind != WordKind::unchanged && word.before == word.expected)
+      h.log(word.name + " already holds its reference value " + hex(word.expected) + " before the solve");
+
+  // the run without window reads, forked four spectra before the close
+  if (!h.wait([&] { return h.model.spectra_started > kLastSpectrum - 4; }, 400000)) fail("stream stalled");
+  auto outcome = [&](SolveOutcome& seen) {
+    seen.solve_done = h.irq.last_rise_cycle();
+    seen.irq_rises = h.irq.rises();
+    for (const BeamChecker::VersionSwitch& change : h.checker.switch_log)
+      if (change.channel == kChannel && change.to == projected_version) seen.switch_spectrum = change.spectrum;
+    seen.output_hash = output.hash;
+    seen.output_beats = output.beats;
+    seen.result = h.axil.read(QH_SLOT_RESULT(kSlot));
+    seen.status = h.axil.read(QH_SLOT_STATUS(kSlot));
+    seen.applied = h.axil.read(QH_CNT_COMMITS_APPLIED);
+    seen.discarded = h.axil.read(QH_CNT_COMMITS_DISCARDED);
+    seen.solved = h.axil.read(QH_CNT_OUTCOME_SOLVED);
+    seen.solves_done = h.axil.read(QH_CNT_SOLVES_DONE);
+  };
+  const SolveOutcome quiet = run_forked<SolveOutcome>(h, [&] {
+    if (!h.drain(600000)) fail("output did not drain");
+    SolveOutcome seen;
+    outcome(seen);
+    return seen;
+  });
+  h.log("run without window reads: SOLVE_DONE irq in cycle " + num(quiet.solve_done) + ", first spectrum on bank 1 " +
+        num(quiet.switch_spectrum) + ", " + num(quiet.output_beats) + " output beats");
+  require(quiet.irq_rises == 1 && quiet.solve_done > h.cycle(),
+          "run without window reads: no SOLVE_DONE after the fork");
+  require(quiet.switch_spectrum != kNever && quiet.switch_spectrum + 8 < kEndSpectrum,
+          "run without window reads: channel " + num(kChannel) + " did not switch to the projected set in time");
+
+  // back to back: every word, then the warm-start words around the store, then bank 1 and its shift word
+  // through the projection, then every word again until three spectra after the commit. The warm-start words
+  // are read from both ends of the column in turn, so that a read can fall on either side of the store.
+  const uint64_t first_read = h.cycle();
+  std::vector<size_t> all, warm, projection;
+  for (size_t n = 0; n < words.size(); ++n) {
+    all.push_back(n);
+    if (words[n].kind == WordKind::warm) warm.push_back(n);
+    if (words[n].kind == WordKind::projected || words[n].kind == WordKind::bank_shift) projection.push_back(n);
+  }
+  std::vector<size_t> alternate;
+  for (size_t j = 0; j < warm.size(); ++j) alternate.push_back(warm[j % 2 ? warm.size() - 1 - j / 2 : j / 2]);
+  warm = alternate;
+  std::map<std::string, uint64_t> phase_reads;
+  size_t next = 0;
+  while (h.model.spectra_started < quiet.switch_spectrum + 4) {
+    require(h.cycle() - first_read < 400000, "commit not reached while reading");
+    const uint64_t now = h.cycle();
+    const bool store = now + kStoreLead >= quiet.solve_done && now < quiet.solve_done + kStoreTail;
+    const bool projection_phase = now >= quiet.solve_done + kStoreTail && now < quiet.solve_done + kProjectorSpan;
+    const std::vector<size_t>& list = store ? warm : projection_phase ? projection : all;
+    ++phase_reads[store ? "store" : projection_phase ? "projection" : "other"];
+    read_word(words[list[next++ % list.size()]], false);
+  }
+  const uint64_t last_read = h.cycle();
+
+  // the final words against the references
+  const WeightSet bank = read_bank(h, 1, kSlot);
+  unsigned mismatches = 0;
+  std::string first_mismatch;
+  for (unsigned b = 0; b < kBeams; ++b)
+    for (unsigned i = 0; i < kInputs; ++i)
+      if (bank.w[b][i] != projected.w[b][i] && !mismatches++)
+        first_mismatch = ", first beam " + num(b) + " input " + num(i) + " " + hex(weight_window_word(bank.w[b][i])) +
+                         " against " + hex(weight_window_word(projected.w[b][i]));
+  findings.check(mismatches == 0, num(mismatches) + " words of bank 1 differ from the reference" + first_mismatch);
+  findings.check(bank.shift == nulled.shift,
+                 "bank 1 shift reads " + hex(bank.shift) + ", the reference is " + hex(nulled.shift));
+  for (unsigned e = 0; e < kInputs; ++e) {
+    const uint32_t word = h.axil.read(warm_address(0, e));
+    const int re = sign_extend(word & 0xffff, 16), im = sign_extend(word >> 16, 16);
+    if (e == input) {
+      const double power = double(re) * re + double(im) * im;
+      findings.check(std::abs(power / double(1 << 28) - 1.0) < 0.01,
+                     "warm-start element " + num(e) + " reads " + hex(word) + ", expected unit magnitude");
+    } else {
+      findings.check(std::abs(re) <= 2 && std::abs(im) <= 2,
+                     "warm-start element " + num(e) + " reads " + hex(word) + ", expected zero");
+    }
+  }
+  for (SolverWord& word : words) {
+    const uint32_t value = h.axil.read(word.address);
+    const uint32_t after = word.kind == WordKind::unchanged ? word.before
+                           : word.kind == WordKind::warm    ? word.written.value_or(word.before)
+                                                            : word.expected;
+    findings.check(value == after, word.name + " reads " + hex(value) + " at the end, expected " + hex(after));
+    if (word.kind != WordKind::unchanged && word.before != after)
+      findings.check(bool(word.written), word.name + " never read its new value while the solver ran");
+  }
+
+  // the run with the reads against the run without them and against the expected outcome
+  if (!h.drain(600000)) fail("output did not drain");
+  SolveOutcome loud;
+  outcome(loud);
+  findings.check(loud.solve_done == quiet.solve_done && loud.irq_rises == 1,
+                 "SOLVE_DONE irq in cycle " + num(loud.solve_done) + " (" + num(loud.irq_rises) +
+                     " rises), without the reads in cycle " + num(quiet.solve_done));
+  findings.check(loud.switch_spectrum == quiet.switch_spectrum,
+                 "first spectrum on bank 1 " + num(loud.switch_spectrum) + ", without the reads " +
+                     num(quiet.switch_spectrum));
+  findings.check(loud.output_hash == quiet.output_hash && loud.output_beats == quiet.output_beats,
+                 "output differs from the run without the reads (" + num(loud.output_beats) + " and " +
+                     num(quiet.output_beats) + " beats)");
+  findings.check(loud.result == quiet.result && loud.status == quiet.status && loud.applied == quiet.applied &&
+                     loud.discarded == quiet.discarded && loud.solved == quiet.solved &&
+                     loud.solves_done == quiet.solves_done,
+                 "SLOT_RESULT " + hex(loud.result) + " SLOT_STATUS " + hex(loud.status) + " commits " +
+                     num(loud.applied) + "/" + num(loud.discarded) + ", without the reads " + hex(quiet.result) + " " +
+                     hex(quiet.status) + " " + num(quiet.applied) + "/" + num(quiet.discarded));
+  findings.check((loud.result & QH_SLOT_RESULT_VALID_MASK) && (loud.result & QH_SLOT_RESULT_RANK_MASK) == 1 &&
+                     ((loud.result & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT) == 8 &&
+                     ((loud.result & QH_SLOT_RESULT_KEPT_MASK) >> QH_SLOT_RESULT_KEPT_SHIFT) == 1,
+                 "SLOT_RESULT " + hex(loud.result) + ", expected valid, rank 1, 8 iterations, column 0 kept");
+  findings.check((loud.status & QH_SLOT_STATUS_USE_PROJECTED_MASK) && (loud.status & QH_SLOT_STATUS_ACTIVE_BANK_MASK),
+                 "SLOT_STATUS " + hex(loud.status) + ", expected bank 1 in use");
+  findings.check(loud.applied == 1 && loud.discarded == 0 && loud.solved == 1 && loud.solves_done == 1,
+                 "commits applied " + num(loud.applied) + ", discarded " + num(loud.discarded) + ", solved outcomes " +
+                     num(loud.solved) + ", solves done " + num(loud.solves_done));
+  findings.check(h.checker_version(kChannel) == projected_version,
+                 "channel " + num(kChannel) + " output not on the projected set at the end");
+  findings.check(h.checker.dropped() == 0, num(h.checker.dropped()) + " spectra dropped");
+
+  // how the reads fell against the writes
+  std::string brackets;
+  for (const SolverWord& word : words)
+    if (word.written && word.kind != WordKind::projected)
+      brackets += " " + word.name + " " + num(int64_t(word.last_old_issue - quiet.solve_done)) + " to " +
+                  num(int64_t(word.first_new_return - quiet.solve_done)) + ";";
+  uint64_t bank_first = kNever, bank_last = 0;
+  for (const SolverWord& word : words)
+    if (word.kind == WordKind::projected && word.written) {
+      bank_first = std::min(bank_first, word.first_new_return);
+      bank_last = std::max(bank_last, word.last_old_issue);
+    }
+  std::string phases;
+  for (const auto& [phase, count] : phase_reads) phases += " " + phase + " " + num(count);
+  h.log("window reads from cycle " + num(first_read) + " to " + num(last_read) + ":" + phases + ", longest " +
+        num(longest) + " cycles, reads of an old word after another word of its window read new: bank 1 " +
+        num(partial[WordKind::projected]) + ", warm-start column 0 " + num(partial[WordKind::warm]));
+
+  // reads slower than the quickest, by window, with the first and last of them from the SOLVE_DONE irq
+  uint64_t quickest = kNever;
+  for (const Timing& timing : timings) quickest = std::min(quickest, timing.latency);
+  const char* kinds[] = {"bank 1", "bank 1 shift", "warm-start column 0", "unwritten"};
+  std::string slower;
+  for (WordKind kind : {WordKind::projected, WordKind::bank_shift, WordKind::warm, WordKind::unchanged}) {
+    uint64_t count = 0, first = 0, last = 0;
+    for (const Timing& timing : timings)
+      if (timing.kind == kind && timing.latency > quickest) {
+        if (!count++) first = timing.issued;
+        last = timing.issued;
+      }
+    slower += " " + std::string(kinds[unsigned(kind)]) + " " + num(count);
+    if (count)
+      slower += " (" + num(int64_t(first - quiet.solve_done)) + " to " + num(int64_t(last - quiet.solve_done)) + ")";
+    slower += ";";
+  }
+  h.log("quickest read " + num(quickest) + " cycles from the request, slower reads:" + slower);
+  h.log("cycles from the SOLVE_DONE irq, last read of the old word to first return of the new:" + brackets);
+  if (bank_first != kNever)
+    h.log("bank 1: first new word returned " + num(int64_t(bank_first - quiet.solve_done)) +
+          " cycles after the SOLVE_DONE irq, last old word issued " + num(int64_t(bank_last - quiet.solve_done)));
+  findings.check(partial[WordKind::projected] > 0,
+                 "no read of bank 1 fell between two of its tracked rows being written");
+  findings.check(partial[WordKind::warm] > 0,
+                 "no read of warm-start column 0 fell between two of its tracked words being stored");
+  findings.finish(h, "regs_meet_window_solver");
 }
