@@ -204,10 +204,11 @@ Weaknesses
        does not exclude, would settle it early and could fail a correct
        output.
    * - Hit counts of forked runs
-     - The solver tests that fork their first run write one coverage file
-       from each process, so the merged hit counts of the points reached
-       before the fork are counted twice. Whether a point is hit is not
-       affected.
+     - The solver tests that fork their first run, and
+       ``regs_meet_window_solver``, which forks its run without window reads,
+       write one coverage file from each process, so the merged hit counts of
+       the points reached before the fork are counted twice. Whether a point
+       is hit is not affected.
    * - Order of commit request and close in ``solver_commit_then_stale``
      - The test lets the hand-over sos through a fixed 1,200 cycles after the
        SOLVE_DONE interrupt. With the present design the commit request then
@@ -224,8 +225,7 @@ Weaknesses
        for as long as the run lasts, as that section describes, where a user
        would expect a bounded wait. This was found by reasoning, and no test
        drives it. No test measures the longest waits for whole spectra
-       either, or reads the projected, bank shift or warm-start windows while
-       the solver writes them.
+       either.
    * - Projector lock and groups held off by cut spectra
      - An ``sos`` in every cycle restarts the weight read at beat 0 of channel
        0 in every cycle, so the beamformer takes the shift table and
