@@ -80,6 +80,20 @@ spectrum early, which matches neither. With the start mask of
 ``qh_ingest_capture`` removed in a scratch copy the test passed with seeds 1
 and 2, but no other test was run on that change, and the RTL is unchanged.
 
+The case ``remap_in_store`` of the solver unit test
+(``make build/unit/solver/passed``) is a known failure, which the test reports
+without failing. It remaps the solve's slot once ``qh_mgs`` has begun to store
+its warm start (after the first read command of the store). ``qh_mgs``
+compares the slot's generation once, before the store, and then writes every
+kept column, so the remapped slot's Q words change. The solver unit document
+(section Warm start) says that a solve whose generation no longer matches
+writes nothing. The remap still clears the valid bits and they stay clear, so
+no later solve starts from those words, but the host window reads them. A
+generation check before each write would stop the store at the remap. The
+words written before it would still remain, and the check would put the
+generation compare in front of the enable of the Q RAM. The RTL is unchanged
+until the rule is decided.
+
 Checks not run or not in CI
 ---------------------------
 

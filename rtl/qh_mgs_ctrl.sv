@@ -226,6 +226,9 @@ module qh_mgs_ctrl
             dropped_q[col_q] <= 1'b0;
             state_q <= StWarmData;
           end else begin
+            // a remap can clear the bit in mid-column, and a part-loaded column must start as dropped
+            dropped_q[col_q] <= 1'b1;
+            group_q <= '0;
             col_q <= col_q + 1'b1;
             if (col_q == last_col_q) begin
               state_q <= StIter;

@@ -45,7 +45,9 @@ module tb_qh_solver;
   localparam int CaseCycles = 120000;
   localparam int FourRankCase = 3;
   localparam int WarmCase = 4;
-  localparam int RemapCase = 14;
+  localparam int RemapAfterCycles = 3000;
+  localparam int RemapLoads = 12;
+  localparam int GroupsPerColumn = NumInputs / 4;
 
   // the rest of the path from a window close, taken from the budget
   localparam int AcmPassCycles = 1170;
@@ -292,6 +294,7 @@ module tb_qh_solver;
   endtask
 
   int failures;
+  int known_failures;
   int solve_rank;
   int solve_iterations;
   logic [VecCols-1:0] solve_mask;
@@ -309,6 +312,48 @@ module tb_qh_solver;
     end
     if (rst_n && subspace.valid) begin
       solve_mask <= subspace.kept;
+    end
+  end
+
+  // every column enters the first matvec of a solve loaded whole into V or written by a scale
+  logic [VecCols-1:0][GroupsPerColumn-1:0] v_groups;
+  logic first_matvec_seen;
+  int v_loads;
+  int z_loads;
+  int store_reads;
+  int column_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n || matrix.valid) begin
+      v_groups <= '0;
+      first_matvec_seen <= 1'b0;
+      v_loads <= 0;
+      z_loads <= 0;
+      store_reads <= 0;
+    end else if (mgs_vec.req && mgs_vec.gnt) begin
+      case (mgs_vec.cmd.op)
+        VecLoad: begin
+          if (mgs_vec.cmd.to_z) begin
+            z_loads <= z_loads + 1;
+          end else begin
+            v_groups[mgs_vec.cmd.x_col[0]][mgs_vec.cmd.chunk] <= 1'b1;
+            v_loads <= v_loads + 1;
+          end
+        end
+        VecScale: v_groups[mgs_vec.cmd.x_col[0]] <= '1;
+        VecRead:  store_reads <= store_reads + 1;
+        VecMatvec: begin
+          first_matvec_seen <= 1'b1;
+          for (int k = 0; k < VecCols; k++) begin
+            if (!first_matvec_seen && mgs_vec.cmd.mask[k] && v_groups[k] != '1) begin
+              $display("  FAIL column %0d enters the first matvec with V groups %b written", k,
+                       v_groups[k]);
+              column_errors++;
+            end
+          end
+        end
+        default:  ;
+      endcase
     end
   end
 
@@ -366,16 +411,28 @@ module tb_qh_solver;
     saturations = 0;
     matvec_cycles.delete();
 
-    if (id == RemapCase) begin
+    if (tb_config(9) != 0) begin
       read_slot(tb_config(5), old_words);
     end
+    column_errors = 0;
 
     start = cycle + 1;
     close_window();
 
     // the slot table changes while the solve runs
+    if (tb_config(9) == 1) begin
+      repeat (RemapAfterCycles) @(negedge clk);
+    end
+    if (tb_config(9) == 2) begin
+      while (v_loads < RemapLoads && z_loads == 0 && !first_matvec_seen) @(negedge clk);
+      if (v_loads != RemapLoads || z_loads != 0 || first_matvec_seen)
+        $fatal(1, "the remap does not fall inside the load of a warm-start column");
+    end
+    if (tb_config(9) == 3) begin
+      while (store_reads == 0 && !solve_seen) @(negedge clk);
+      if (store_reads == 0) $fatal(1, "no warm-start store to remap against");
+    end
     if (tb_config(9) != 0) begin
-      repeat (3000) @(negedge clk);
       slotmap.remap[tb_config(5)] = 1'b1;
       slotmap.gen[tb_config(5)]   = slotmap.gen[tb_config(5)] + 1'b1;
       @(negedge clk);
@@ -429,6 +486,7 @@ module tb_qh_solver;
     end
 
     if (!solve_seen) $fatal(1, "no solve_done");
+    failures += column_errors;
     if (solve_slot != tb_config(5)) $fatal(1, "solve_done for slot %0d", solve_slot);
     if (commit_gen != slotmap.gen[tb_config(5)] && tb_config(9) == 0)
       $fatal(1, "commit generation");
@@ -498,11 +556,16 @@ module tb_qh_solver;
       $display("  FAIL warm start did not converge early");
       failures++;
     end
-    if (id == RemapCase) begin
+    if (tb_config(9) != 0) begin
       read_slot(tb_config(5), new_words);
-      if (old_words != new_words) begin
+      if (old_words != new_words && tb_config(11) != 0) begin
+        $display("  KNOWN FAILURE a solve whose slot was remapped wrote its warm start");
+        known_failures++;
+      end else if (old_words != new_words) begin
         $display("  FAIL a solve whose slot was remapped wrote its warm start");
         failures++;
+      end else if (tb_config(11) != 0) begin
+        $display("  known failure passed, update the known issues");
       end
     end
   endtask
@@ -518,6 +581,7 @@ module tb_qh_solver;
     locked = 1'b0;
     cycle = 0;
     failures = 0;
+    known_failures = 0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
 
@@ -526,6 +590,7 @@ module tb_qh_solver;
     end
 
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    if (known_failures != 0) $display("%0d known failures", known_failures);
     $display("TEST PASSED");
     $finish;
   end
