@@ -142,6 +142,9 @@ cycle until ``close.done`` is seen, which may be in the cycle after
 ``close.valid`` or any later cycle. A further close waits until then, and so
 does any write to the closed slot and any restart of its window. In a pass with
 one close the pass therefore loses only the cycles taken by the port reads.
+While ``close.export_hold`` is high, the pass also waits before it writes or
+restarts the slot in ``close.export_slot``. The export lowers the hold within
+1,024 cycles of the close.
 
 Read ports
 ----------
@@ -209,6 +212,8 @@ snapshots, closes with and without a snapshot, close and start together, all 32
 slots valid at the nominal and at the peak rate (with ``busy`` overruns),
 releases in the cycle after the close, random export reads of any slot, a reset
 in mid-pass and a hand-over and a port read in the first cycle after reset.
+The bench's export reader never holds the pass (``close.export_hold`` is tied
+low), so the wait on the export is not exercised there.
 ``make build/unit/acm/passed`` runs it and prints the pass lengths below.
 
 ============================================================== ========

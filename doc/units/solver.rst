@@ -115,8 +115,11 @@ Commands
 A command is taken in the cycle ``req`` and ``gnt`` are both high. ``gnt`` is
 combinational on ``req``, and the engine takes the mgs port first. The
 requester holds ``req`` and ``cmd`` until the grant. Dot, xmq, read and matvec
-answer with one ``rsp_valid`` pulse each, in command order, and the answer is
-held in ``rsp`` until the next one. The other commands do not answer.
+answer with one ``rsp_valid`` pulse each, in command order, and the requester
+takes the answer from ``rsp`` in that cycle. The values of a dot, xmq or read
+are written into ``rsp`` as they complete and can change before the next
+pulse. The exponents and zero flags of a matvec stay until the next matvec.
+The other commands do not answer.
 
 In the table p runs over the set bits of ``mask``. ``x_col``, ``y_col``,
 ``scalar`` and ``shift`` are indexed by p, and results go to ``value[p]``.
