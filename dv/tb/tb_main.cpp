@@ -43,6 +43,10 @@ int main(int argc, char** argv) {
     harness.set_watchdog(test->watchdog);
     harness.reset();
     test->body(harness);
+
+    // an open match would leave the deliveries behind it unchecked
+    qh::require(!harness.checker.undecided(),
+                "a flagged spectrum was still matched to several copies at the end, so later deliveries went unchecked");
     if (!harness.misses().empty()) {
       reason = "missed target";
       for (const auto& miss : harness.misses()) reason += " " + miss;
