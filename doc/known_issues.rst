@@ -180,6 +180,15 @@ Weaknesses
        section Host memory, has the record done when that response arrives.
        This was found by reading the RTL. No test places a due close or a
        boundary in that cycle.
+   * - Solve results in a statistics record
+     - The record copies every slot's ``SLOT_RESULT`` and its five values in
+       the cycle after the boundary's sos beat is accepted (A + 1), so it
+       holds what a ``SLOT_RESULT`` read sampling in A + 1 returns. A solve
+       whose result reaches ``qh_regs`` in cycle A shows in a read sampling
+       in A + 2 but not in the record. The interface document, section
+       Statistics records, ties the slot fields to a read sampling in A + 2
+       and names only ``SLOT_STATUS``. This was found by reading the RTL and
+       has not been probed.
    * - Statistics collision in one cycle
      - A statistics record and a covariance export that come due in one cycle
        cannot be told apart at the ports from a statistics record that comes

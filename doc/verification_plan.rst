@@ -957,6 +957,24 @@ The four tests from regs_meet_read_write on are in
 they assume that a second channel on a slot is looked for in the shadow, so a
 slot freed in the shadow can be mapped while the active table still holds it.
 
+No top-level test runs a counter to 2^32 - 1, so the unit testbench
+``dv/unit/regs_edges/tb_qh_regs_edges.sv`` drives ``qh_ingest_clip``,
+``qh_regs_events`` and ``qh_regs_axil`` alone for 40,000 cycles with a reset
+halfway. Every few thousand cycles it places some clip and event counters
+within 40 counts of saturation by hierarchical assignment, and it checks every
+counter, its read port and its record pairs in every cycle against its own
+model of the counter rules of the interface document. Events arrive at
+random, with clears, ``IRQ_STATUS`` and ``STALE_SLOTS`` writes often in the
+cycle of an event. The host port is driven with random valids and ready
+signals, a responder answers writes one cycle and reads two cycles after the
+command. The bench checks the ready signals and the order of the commands,
+a write command two cycles after the later half is accepted or after the
+previous response is taken, whichever is later, each response four cycles
+after its handshake when nothing waits ahead of it, and that a response holds
+its code and data until it is taken. The run must reach
+saturated counters, clears on an event, writes behind a waiting response and
+100 reads. It is run by ``make build/unit/regs_edges/passed``.
+
 Statistics records and active bank
 ----------------------------------
 

@@ -1,0 +1,709 @@
+module tb_qh_regs_edges;
+  import qh_pkg::*;
+  import qh_regs_pkg::*;
+
+  localparam logic [CountWidth-1:0] CountMax = '1;
+  localparam int Seed = 11;
+  localparam int Cycles = 40000;
+  localparam int ResetCycle = 20000;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    $fatal(1, "cycle %0d: %s", cycle, what);
+  endtask
+
+  // clip counters
+
+  logic                      clip_valid;
+  beat_t                     clip_index;
+  logic  [InputsPerBeat-1:0] clip_bits;
+  logic  [    SlotWidth-1:0] clip_rd_index;
+  logic  [   CountWidth-1:0] clip_rd_count;
+  logic                      clip_clear;
+  logic  [    SlotWidth-1:0] clip_clear_index;
+  logic                      clip_capture;
+  logic  [              3:0] clip_pair;
+  logic  [ 2*CountWidth-1:0] clip_stats;
+
+  qh_ingest_clip u_clip (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (clip_valid),
+      .beat_index   (clip_index),
+      .beat_clip    (clip_bits),
+      .rd_index     (clip_rd_index),
+      .rd_count     (clip_rd_count),
+      .clear        (clip_clear),
+      .clear_index  (clip_clear_index),
+      .stats_capture(clip_capture),
+      .stats_pair   (clip_pair),
+      .stats_data   (clip_stats)
+  );
+
+  // event counters and interrupts
+
+  logic                          frame_err;
+  frame_err_e                    frame_err_kind;
+  logic                          acm_overrun;
+  logic                          drop;
+  logic                          aborted;
+  logic                          sent;
+  logic                          commit_applied;
+  logic                          commit_discarded;
+  logic                          group_done;
+  logic                          outcome_valid;
+  outcome_e                      outcome;
+  logic                          stale;
+  slot_t                         stale_slot;
+  logic                          solve_done;
+  logic       [             3:0] sat_count;
+  logic                          export_done;
+  logic                          export_skipped;
+  logic                          export_truncated;
+  logic                          write_error;
+  logic                          ring_error;
+  logic                          stats_done;
+  logic                          stats_skipped;
+  logic                          wen;
+  reg_word_t                     ap_word;
+  logic       [            31:0] ap_data;
+  logic                          stats_capture;
+  logic       [             3:0] stats_pair;
+  logic       [2*CountWidth-1:0] stats_data;
+  logic       [  CountWidth-1:0] counter_value    [NumCounters];
+  logic       [     NumIrqs-1:0] irq_status;
+  logic       [     NumIrqs-1:0] irq_enable;
+  logic       [    NumSlots-1:0] stale_slots;
+  logic                          ring_error_q;
+  logic                          irq;
+
+  qh_regs_events u_events (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_err       (frame_err),
+      .frame_err_kind  (frame_err_kind),
+      .acm_overrun     (acm_overrun),
+      .drop            (drop),
+      .aborted         (aborted),
+      .sent            (sent),
+      .commit_applied  (commit_applied),
+      .commit_discarded(commit_discarded),
+      .group_done      (group_done),
+      .outcome_valid   (outcome_valid),
+      .outcome         (outcome),
+      .stale           (stale),
+      .stale_slot      (stale_slot),
+      .solve_done      (solve_done),
+      .sat_count       (sat_count),
+      .export_done     (export_done),
+      .export_skipped  (export_skipped),
+      .export_truncated(export_truncated),
+      .write_error     (write_error),
+      .ring_error      (ring_error),
+      .stats_done      (stats_done),
+      .stats_skipped   (stats_skipped),
+      .wen             (wen),
+      .ap_word         (ap_word),
+      .ap_data         (ap_data),
+      .stats_capture   (stats_capture),
+      .stats_pair      (stats_pair),
+      .stats_data      (stats_data),
+      .counter_value   (counter_value),
+      .irq_status      (irq_status),
+      .irq_enable      (irq_enable),
+      .stale_slots     (stale_slots),
+      .ring_error_q    (ring_error_q),
+      .irq             (irq)
+  );
+
+  // host port with a register file that answers like the control unit
+
+  logic                     awvalid;
+  logic                     awready;
+  logic [AxilAddrWidth-1:0] awaddr;
+  logic                     wvalid;
+  logic                     wready;
+  logic [AxilDataWidth-1:0] wdata;
+  logic [              3:0] wstrb;
+  logic                     bvalid;
+  logic                     bready;
+  logic [              1:0] bresp;
+  logic                     arvalid;
+  logic                     arready;
+  logic [AxilAddrWidth-1:0] araddr;
+  logic                     rvalid;
+  logic                     rready;
+  logic [AxilDataWidth-1:0] rdata;
+  logic [              1:0] rresp;
+  logic                     wr_valid;
+  logic [AxilAddrWidth-1:0] wr_addr;
+  logic [AxilDataWidth-1:0] wr_data;
+  logic [              3:0] wr_strb;
+  logic                     wr_done;
+  logic                     wr_error;
+  logic                     rd_valid;
+  logic [AxilAddrWidth-1:0] rd_addr;
+  logic                     rd_done;
+  logic                     rd_error;
+  logic [AxilDataWidth-1:0] rd_data;
+
+  qh_regs_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr (awaddr),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (wready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_bvalid (bvalid),
+      .s_axil_bready (bready),
+      .s_axil_bresp  (bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr (araddr),
+      .s_axil_rvalid (rvalid),
+      .s_axil_rready (rready),
+      .s_axil_rdata  (rdata),
+      .s_axil_rresp  (rresp),
+      .wr_valid      (wr_valid),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_done       (wr_done),
+      .wr_error      (wr_error),
+      .rd_valid      (rd_valid),
+      .rd_addr       (rd_addr),
+      .rd_done       (rd_done),
+      .rd_error      (rd_error),
+      .rd_data       (rd_data)
+  );
+
+  function automatic logic write_fails(logic [AxilAddrWidth-1:0] addr, logic [31:0] data);
+    return addr[3] ^ data[0];
+  endfunction
+
+  function automatic logic read_fails(logic [AxilAddrWidth-1:0] addr);
+    return addr[4] & addr[2];
+  endfunction
+
+  function automatic logic [31:0] read_value(logic [AxilAddrWidth-1:0] addr);
+    return {addr[11:0], addr} ^ 32'h5a5a_0f0f;
+  endfunction
+
+  // writes answer one cycle after the command and reads two cycles after it
+  logic wr_done_q;
+  logic wr_error_q;
+  logic rd_step_q;
+  logic rd_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_done_q <= 1'b0;
+      rd_step_q <= 1'b0;
+      rd_done_q <= 1'b0;
+    end else begin
+      wr_done_q <= wr_valid;
+      rd_step_q <= rd_valid;
+      rd_done_q <= rd_step_q;
+    end
+    wr_error_q <= write_fails(wr_addr, wr_data);
+  end
+
+  assign wr_done  = wr_done_q;
+  assign wr_error = wr_error_q;
+  assign rd_done  = rd_done_q;
+  assign rd_error = read_fails(rd_addr);
+  assign rd_data  = read_value(rd_addr);
+
+  // clip counter model, an event counted one cycle after its beat
+
+  logic [CountWidth-1:0] m_clip[NumInputs];
+  logic [CountWidth-1:0] m_clip_copy[NumInputs];
+  logic [CountWidth-1:0] m_clip_read;
+  logic m_clip_copied;
+  logic clip_prev_valid;
+  beat_t clip_prev_index;
+  logic [InputsPerBeat-1:0] clip_prev_bits;
+  int clip_saturated_events;
+  int clip_clears_on_event;
+  int clip_clears_at_max;
+
+  always @(posedge clk) begin
+    logic event_in;
+    if (!rst_n) begin
+      foreach (m_clip[i]) m_clip[i] = '0;
+      m_clip_read = '0;
+      clip_prev_valid = 1'b0;
+    end else begin
+      m_clip_read = m_clip[clip_rd_index];
+      if (clip_capture) begin
+        m_clip_copy   = m_clip;
+        m_clip_copied = 1'b1;
+      end
+      for (int i = 0; i < NumInputs; i++) begin
+        event_in = clip_prev_valid && clip_prev_index == beat_t'(i / InputsPerBeat) &&
+            clip_prev_bits[i%InputsPerBeat];
+        if (clip_clear && clip_clear_index == SlotWidth'(i)) begin
+          if (event_in) clip_clears_on_event++;
+          if (m_clip[i] == CountMax) clip_clears_at_max++;
+          m_clip[i] = CountWidth'(event_in);
+        end else if (event_in) begin
+          if (m_clip[i] == CountMax) clip_saturated_events++;
+          else m_clip[i] = m_clip[i] + 1'b1;
+        end
+      end
+      clip_prev_valid = clip_valid;
+      clip_prev_index = clip_index;
+      clip_prev_bits  = clip_bits;
+    end
+  end
+
+  // event counter and interrupt model, every event registered once on arrival
+
+  logic [CountWidth-1:0] m_count[NumCounters];
+  logic [CountWidth-1:0] m_count_copy[NumCounters];
+  logic m_count_copied;
+  int unsigned prev_weight[NumCounters];
+  logic [NumIrqs-1:0] prev_irq_events;
+  logic [NumSlots-1:0] prev_stale_set;
+  logic [NumIrqs-1:0] m_status;
+  logic [NumIrqs-1:0] m_enable;
+  logic [NumSlots-1:0] m_stale;
+  logic m_irq;
+  logic m_ring_error;
+  int count_saturated_events;
+  int count_clears_on_event;
+  int irq_clears_on_event;
+  int stale_clears_on_event;
+
+  function automatic void event_weights(output int unsigned weight[NumCounters],
+                                        output logic [NumIrqs-1:0] irq_events);
+    foreach (weight[i]) weight[i] = 0;
+    weight[0] = int'(frame_err && frame_err_kind == FrameErrEarlySos);
+    weight[1] = int'(frame_err && frame_err_kind == FrameErrMissingSos);
+    weight[2] = int'(frame_err && frame_err_kind == FrameErrChannel);
+    weight[3] = int'(acm_overrun);
+    weight[4] = int'(drop);
+    weight[5] = int'(aborted);
+    weight[6] = int'(sent);
+    weight[7] = int'(commit_applied);
+    weight[8] = int'(commit_discarded);
+    for (int k = 0; k < 5; k++) weight[9+k] = int'(outcome_valid && outcome == outcome_e'(k));
+    weight[14] = int'(sat_count);
+    weight[15] = int'(export_done);
+    weight[16] = int'(export_skipped);
+    weight[17] = int'(export_truncated);
+    weight[18] = int'(write_error);
+    weight[19] = int'(ring_error);
+    weight[20] = int'(group_done);
+    weight[21] = int'(solve_done);
+    weight[22] = int'(stale);
+    weight[23] = int'(stats_done);
+    weight[24] = int'(stats_skipped);
+    irq_events = {solve_done, frame_err, drop, stale, write_error, ring_error};
+  endfunction
+
+  always @(posedge clk) begin
+    logic clear;
+    longint unsigned sum;
+    logic [NumIrqs-1:0] irq_clear;
+    logic [NumSlots-1:0] stale_clear;
+    if (!rst_n) begin
+      foreach (m_count[i]) m_count[i] = '0;
+      foreach (prev_weight[i]) prev_weight[i] = 0;
+      prev_irq_events = '0;
+      prev_stale_set = '0;
+      m_status = '0;
+      m_enable = '0;
+      m_stale = '0;
+      m_irq = 1'b0;
+      m_ring_error = 1'b0;
+    end else begin
+      if (stats_capture) begin
+        m_count_copy   = m_count;
+        m_count_copied = 1'b1;
+      end
+      for (int i = 0; i < NumCounters; i++) begin
+        clear = wen && ap_word == {GroupCounter, 5'(i)};
+        if (clear && prev_weight[i] != 0) count_clears_on_event++;
+        sum = (clear ? 64'd0 : 64'(m_count[i])) + 64'(prev_weight[i]);
+        if (sum > 64'(CountMax)) begin
+          count_saturated_events++;
+          sum = 64'(CountMax);
+        end
+        m_count[i] = CountWidth'(sum);
+      end
+      m_irq = |(m_status & m_enable);
+      irq_clear = (wen && ap_word == WordIrqStatus) ? ap_data[NumIrqs-1:0] : '0;
+      stale_clear = (wen && ap_word == WordStaleSlots) ? ap_data : '0;
+      if ((irq_clear & prev_irq_events) != '0) irq_clears_on_event++;
+      if ((stale_clear & prev_stale_set) != '0) stale_clears_on_event++;
+      m_status = (m_status & ~irq_clear) | prev_irq_events;
+      m_stale  = (m_stale & ~stale_clear) | prev_stale_set;
+      if (wen && ap_word == WordIrqEnable) m_enable = ap_data[NumIrqs-1:0];
+      m_ring_error = ring_error;
+      event_weights(prev_weight, prev_irq_events);
+      prev_stale_set = stale ? NumSlots'(1) << stale_slot : '0;
+    end
+  end
+
+  // host port model
+
+  typedef struct {
+    int cycle;
+    logic [AxilAddrWidth-1:0] addr;
+  } addr_beat_t;
+
+  typedef struct {
+    int cycle;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } data_beat_t;
+
+  typedef struct {
+    int due;
+    logic [1:0] resp;
+    logic [31:0] data;
+  } response_t;
+
+  addr_beat_t aw_q[$];
+  data_beat_t w_q[$];
+  addr_beat_t ar_q[$];
+  response_t b_q[$];
+  response_t r_q[$];
+  int last_b_cycle;
+  int writes_done;
+  int reads_done;
+  int writes_behind_response;
+  int writes_issued_late;
+
+  logic bvalid_seen;
+  logic bready_seen;
+  logic [1:0] bresp_seen;
+  logic rvalid_seen;
+  logic rready_seen;
+  logic [1:0] rresp_seen;
+  logic [31:0] rdata_seen;
+
+  always @(negedge clk) begin
+    int later;
+    int issue;
+    response_t response;
+    if (!rst_n) begin
+      if (awready || wready || arready || bvalid || rvalid) fail("host port active in reset");
+      aw_q.delete();
+      w_q.delete();
+      ar_q.delete();
+      b_q.delete();
+      r_q.delete();
+      last_b_cycle = -100;
+      bvalid_seen  = 1'b0;
+      rvalid_seen  = 1'b0;
+    end else if (cycle > 2) begin
+      // write command against the oldest address and data
+      if (wr_valid) begin
+        if (aw_q.size() == 0 || w_q.size() == 0) fail("write command without address and data");
+        if (b_q.size() != 0) fail("write command while a response waits");
+        if (wr_addr !== aw_q[0].addr || wr_data !== w_q[0].data || wr_strb !== w_q[0].strb) begin
+          fail("write command carries the wrong address, data or strobe");
+        end
+        later = aw_q[0].cycle > w_q[0].cycle ? aw_q[0].cycle : w_q[0].cycle;
+        issue = later + 1 > last_b_cycle + 1 ? later + 1 : last_b_cycle + 1;
+        if (issue > later + 1) writes_issued_late++;
+        if (cycle != issue + 1) begin
+          fail($sformatf("write command in cycle %0d, expected %0d", cycle, issue + 1));
+        end
+        response.due  = cycle + 2;
+        response.resp = write_fails(aw_q[0].addr, w_q[0].data) ? 2'b10 : 2'b00;
+        response.data = '0;
+        b_q.push_back(response);
+        void'(aw_q.pop_front());
+        void'(w_q.pop_front());
+      end
+
+      // ready while nothing is held
+      if (awready !== (aw_q.size() == 0 || aw_q[0].cycle >= cycle)) fail("awready wrong");
+      if (wready !== (w_q.size() == 0 || w_q[0].cycle >= cycle)) fail("wready wrong");
+      if (arready !== (ar_q.size() == 0 && r_q.size() == 0)) fail("arready wrong");
+
+      // write response
+      if (bvalid_seen && !bready_seen && (!bvalid || bresp !== bresp_seen)) begin
+        fail("write response changed before it was taken");
+      end
+      if (bvalid) begin
+        if (b_q.size() == 0 || cycle < b_q[0].due) fail("write response too early");
+        if (bresp !== b_q[0].resp) fail("write response code wrong");
+        if (!bvalid_seen && cycle != b_q[0].due) fail("write response late");
+        if (bready) begin
+          void'(b_q.pop_front());
+          last_b_cycle = cycle;
+          writes_done++;
+        end
+      end else if (b_q.size() != 0 && cycle >= b_q[0].due) begin
+        fail("write response missing");
+      end
+
+      // read command and response
+      if (rd_valid) begin
+        if (ar_q.size() == 0 || cycle != ar_q[0].cycle + 1)
+          fail("read command not one cycle after its handshake");
+        if (rd_addr !== ar_q[0].addr) fail("read command carries the wrong address");
+        response.due  = cycle + 3;
+        response.resp = read_fails(ar_q[0].addr) ? 2'b10 : 2'b00;
+        response.data = read_fails(ar_q[0].addr) ? '0 : read_value(ar_q[0].addr);
+        r_q.push_back(response);
+        void'(ar_q.pop_front());
+      end
+      if (rvalid_seen && !rready_seen && (!rvalid || rresp !== rresp_seen || rdata !== rdata_seen)) begin
+        fail("read response changed before it was taken");
+      end
+      if (rvalid) begin
+        if (r_q.size() == 0 || cycle < r_q[0].due) fail("read response too early");
+        if (rresp !== r_q[0].resp || rdata !== r_q[0].data) fail("read response wrong");
+        if (!rvalid_seen && cycle != r_q[0].due) fail("read response late");
+        if (rready) begin
+          void'(r_q.pop_front());
+          reads_done++;
+        end
+      end else if (r_q.size() != 0 && cycle >= r_q[0].due) begin
+        fail("read response missing");
+      end
+
+      // handshakes of this cycle
+      if (awvalid && awready) begin
+        if (b_q.size() != 0) writes_behind_response++;
+        aw_q.push_back('{cycle, awaddr});
+      end
+      if (wvalid && wready) w_q.push_back('{cycle, wdata, wstrb});
+      if (arvalid && arready) ar_q.push_back('{cycle, araddr});
+
+      bvalid_seen = bvalid;
+      bready_seen = bready;
+      bresp_seen  = bresp;
+      rvalid_seen = rvalid;
+      rready_seen = rready;
+      rresp_seen  = rresp;
+      rdata_seen  = rdata;
+    end
+  end
+
+  // unit outputs against the models
+  always @(negedge clk) begin
+    if (rst_n && cycle > 2) begin
+      foreach (m_clip[i]) begin
+        if (u_clip.count_q[i] !== m_clip[i]) fail($sformatf("clip counter %0d wrong", i));
+      end
+      if (clip_rd_count !== m_clip_read) fail("clip counter read wrong");
+      if (m_clip_copied && clip_stats !== {m_clip_copy[2*clip_pair+1], m_clip_copy[2*clip_pair]}) begin
+        fail("clip counter record pair wrong");
+      end
+      foreach (m_count[i]) begin
+        if (counter_value[i] !== m_count[i]) fail($sformatf("event counter %0d wrong", i));
+      end
+      if (m_count_copied && stats_pair < 13 &&
+          stats_data !== {(stats_pair == 12 ? 32'd0 : m_count_copy[2*stats_pair+1]),
+                          m_count_copy[2*stats_pair]}) begin
+        fail("event counter record pair wrong");
+      end
+      if (irq_status !== m_status) fail("irq status wrong");
+      if (irq_enable !== m_enable) fail("irq enable wrong");
+      if (stale_slots !== m_stale) fail("stale slots wrong");
+      if (irq !== m_irq) fail("irq wrong");
+      if (ring_error_q !== m_ring_error) fail("ring error flag wrong");
+    end
+  end
+
+  // stimulus, driven just after the rising edge
+
+  int sat_preloads;
+
+  task automatic preload();
+    // counters a few events short of saturation
+    sat_preloads++;
+    for (int i = 0; i < NumInputs; i += 5) begin
+      u_clip.count_q[i] = CountMax - CountWidth'($urandom_range(3));
+      m_clip[i] = u_clip.count_q[i];
+    end
+    u_events.g_counter[0].u_counter.count = CountMax - CountWidth'($urandom_range(3));
+    m_count[0] = u_events.g_counter[0].u_counter.count;
+    u_events.g_counter[14].u_counter.count = CountMax - CountWidth'($urandom_range(40));
+    m_count[14] = u_events.g_counter[14].u_counter.count;
+    u_events.g_counter[19].u_counter.count = CountMax - CountWidth'($urandom_range(3));
+    m_count[19] = u_events.g_counter[19].u_counter.count;
+    u_events.g_counter[24].u_counter.count = CountMax;
+    m_count[24] = CountMax;
+  endtask
+
+  task automatic drive_units();
+    int pick;
+    clip_valid = $urandom_range(2) != 0;
+    clip_index = beat_t'($urandom);
+    clip_bits = InputsPerBeat'($urandom) & InputsPerBeat'($urandom);
+    clip_rd_index = SlotWidth'($urandom);
+    clip_clear = $urandom_range(5) == 0;
+    clip_clear_index = $urandom_range(2) == 0 ? {clip_prev_index, 3'($urandom)} :
+        SlotWidth'($urandom);
+    clip_capture = $urandom_range(20) == 0;
+    clip_pair = 4'($urandom);
+
+    frame_err = $urandom_range(3) == 0;
+    frame_err_kind = frame_err_e'($urandom_range(1, 3));
+    {acm_overrun, drop, aborted, sent, commit_applied, commit_discarded, group_done} = 7'($urandom) &
+        7'($urandom);
+    outcome_valid = $urandom_range(2) == 0;
+    outcome = outcome_e'($urandom_range(4));
+    stale = $urandom_range(3) == 0;
+    stale_slot = slot_t'($urandom);
+    solve_done = $urandom_range(3) == 0;
+    sat_count = $urandom_range(3) == 0 ? 4'($urandom) : 4'd0;
+    {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
+     stats_skipped} = 7'($urandom) & 7'($urandom);
+
+    wen = $urandom_range(3) == 0;
+    pick = $urandom_range(9);
+    if (pick < 5) ap_word = {GroupCounter, 5'($urandom)};
+    else if (pick < 7) ap_word = WordIrqStatus;
+    else if (pick < 8) ap_word = WordIrqEnable;
+    else if (pick < 9) ap_word = WordStaleSlots;
+    else ap_word = reg_word_t'($urandom);
+    ap_data = $urandom | $urandom;
+    stats_capture = $urandom_range(20) == 0;
+    stats_pair = 4'($urandom_range(12));
+  endtask
+
+  // a valid stays high with its payload until the handshake seen at the falling edge
+  logic aw_taken;
+  logic w_taken;
+  logic ar_taken;
+
+  always @(negedge clk) begin
+    aw_taken = awvalid && awready;
+    w_taken  = wvalid && wready;
+    ar_taken = arvalid && arready;
+  end
+
+  task automatic drive_host(int phase);
+    if (!awvalid || aw_taken) begin
+      awvalid = $urandom_range(phase) == 0;
+      awaddr  = AxilAddrWidth'($urandom);
+    end
+    if (!wvalid || w_taken) begin
+      wvalid = $urandom_range(phase) == 0;
+      wdata  = $urandom;
+      wstrb  = 4'($urandom);
+    end
+    if (!arvalid || ar_taken) begin
+      arvalid = $urandom_range(phase) == 0;
+      araddr  = AxilAddrWidth'($urandom);
+    end
+    bready = $urandom_range(phase) == 0;
+    rready = $urandom_range(phase) == 0;
+  endtask
+
+  // pair every accepted address or data beat, then stop
+  task automatic drain_host();
+    int addresses;
+    int data;
+    addresses = aw_q.size() + int'(awvalid && !aw_taken);
+    data = w_q.size() + int'(wvalid && !w_taken);
+    if (!awvalid || aw_taken) awvalid = data > aw_q.size();
+    if (!wvalid || w_taken) wvalid = addresses > w_q.size();
+    if (!arvalid || ar_taken) arvalid = 0;
+    bready = 1;
+    rready = 1;
+  endtask
+
+  task automatic quiet_units();
+    clip_valid = 0;
+    clip_clear = 0;
+    clip_capture = 0;
+    frame_err = 0;
+    {acm_overrun, drop, aborted, sent, commit_applied, commit_discarded, group_done} = '0;
+    outcome_valid = 0;
+    stale = 0;
+    solve_done = 0;
+    sat_count = '0;
+    {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
+     stats_skipped} = '0;
+    wen = 0;
+    stats_capture = 0;
+  endtask
+
+  task automatic quiet_host();
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    bready  = 0;
+    rready  = 0;
+  endtask
+
+  int seed;
+
+  initial begin
+    seed = Seed;
+    m_clip_copied = 1'b0;
+    m_count_copied = 1'b0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    quiet_units();
+    quiet_host();
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1;
+
+    for (int c = 0; c < Cycles; c++) begin
+      @(posedge clk);
+      #1;
+      if (c == ResetCycle) begin
+        rst_n = 0;
+        quiet_units();
+        quiet_host();
+        repeat (3) @(posedge clk);
+        #1;
+        rst_n = 1;
+      end
+      if (c % 4000 == 100) preload();
+      drive_units();
+      drive_host(c % 3000 < 1500 ? 0 : 3);
+    end
+    quiet_units();
+    repeat (200) begin
+      drain_host();
+      @(posedge clk);
+      #1;
+    end
+
+    $display("clip counters: saturated events %0d, clears on an event %0d, clears at the top %0d",
+             clip_saturated_events, clip_clears_on_event, clip_clears_at_max);
+    $display("event counters: saturated updates %0d, clears on an event %0d",
+             count_saturated_events, count_clears_on_event);
+    $display("irq clears on an event %0d, stale clears on an event %0d", irq_clears_on_event,
+             stale_clears_on_event);
+    $display("host writes %0d (%0d behind a response, %0d issued late), reads %0d", writes_done,
+             writes_behind_response, writes_issued_late, reads_done);
+    if (clip_saturated_events == 0 || clip_clears_on_event == 0 || count_saturated_events == 0 ||
+        count_clears_on_event == 0 || irq_clears_on_event == 0 || stale_clears_on_event == 0 ||
+        writes_behind_response == 0 || writes_issued_late == 0 || reads_done < 100) begin
+      fail("coverage incomplete");
+    end
+    if (aw_q.size() != 0 || w_q.size() != 0 || b_q.size() != 0 || r_q.size() != 0) begin
+      fail("host transfers outstanding");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
