@@ -594,8 +594,11 @@ The record is captured at the boundary that makes it due, accepted on
 sampling in cycle A + 1 returns, so they include every event that reached the
 counter up to and including cycle A. The slot fields and SPECTRUM hold the
 state in force for the spectrum that the boundary starts, which is what a
-``SLOT_STATUS`` read sampling in cycle A + 2 returns. Nothing that happens
-while the record is being written changes it.
+``SLOT_STATUS`` read sampling in cycle A + 2 returns. The slot results
+(``SLOT_RESULT`` and its five values) are copied in cycle A + 1 and are what a
+read sampling in that cycle returns, so a solve whose result arrives in cycle A
+shows in the next record. Nothing that happens while the record is being
+written changes it.
 
 The record is 159 beats of 64 bits (1,272 bytes), written in order in bursts
 of 16 beats with the status beat last. Its 32-bit words are placed with the

@@ -186,6 +186,11 @@ Weaknesses
        beyond the rank do not enter the projection, and the gap is the 12-bit
        rounding of the weights, because the same projector rounded by the
        same rule gives -52.3 dB.
+   * - Solve results in a statistics record
+     - The record's copy of the slot results in cycle A + 1, which the
+       interface document gives (section Statistics records), was found by
+       reading the RTL. No test places a solve result in the cycle of a
+       boundary's sos beat.
    * - Statistics collision in one cycle
      - A statistics record and a covariance export that come due in one cycle
        cannot be told apart at the ports from a statistics record that comes
