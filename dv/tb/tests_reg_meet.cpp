@@ -17,6 +17,7 @@
 #include <vector>
 
 #include "Vqh_top.h"
+#include "forked_run.h"
 #include "harness.h"
 #include "qh_regs.h"
 
@@ -633,57 +634,6 @@ QH_TEST(regs_meet_stale_slots, 1500000) {
 
 namespace {
 
-// a child process must not write into the parent's trace file
-void discard_trace(Harness& h) {
-  if (h.options().trace.empty()) return;
-  const int null = open("/dev/null", O_WRONLY);
-  for (const auto& entry : std::filesystem::directory_iterator("/proc/self/fd")) {
-    std::error_code error;
-    const auto target = std::filesystem::read_symlink(entry.path(), error);
-    if (!error && std::filesystem::equivalent(target, h.options().trace, error))
-      dup2(null, std::stoi(entry.path().filename().string()));
-  }
-}
-
-// The run without window reads is forked from the run with them, as the solver tests fork their first run.
-// The child hands back one value, writes its own coverage file and leaves with _exit.
-template <typename Value>
-Value run_forked(Harness& h, const std::function<Value()>& body) {
-  static_assert(std::is_trivially_copyable_v<Value>);
-  int link[2];
-  if (pipe(link) != 0) fail("no pipe for the forked run");
-  std::fflush(stdout);
-  h.top().prepareClone();
-  const pid_t child = fork();
-  h.top().atClone();
-  if (child < 0) fail("fork of the run without window reads failed");
-
-  if (child == 0) {
-    close(link[0]);
-    discard_trace(h);
-    int status = 1;
-    try {
-      const Value value = body();
-      if (write(link[1], &value, sizeof value) == ssize_t(sizeof value)) status = 0;
-    } catch (const std::exception& error) {
-      h.log(std::string("run without window reads failed: ") + error.what());
-    }
-    h.top().final();
-    std::fflush(stdout);
-    _exit(status);
-  }
-
-  close(link[1]);
-  Value value{};
-  const ssize_t got = read(link[0], &value, sizeof value);
-  close(link[0]);
-  int status = 0;
-  if (waitpid(child, &status, 0) != child || !WIFEXITED(status) || WEXITSTATUS(status) != 0 ||
-      got != ssize_t(sizeof value))
-    fail("the forked run without window reads did not finish");
-  return value;
-}
-
 enum class WordKind { projected, bank_shift, warm, unchanged };
 
 struct SolverWord {
@@ -885,7 +835,7 @@ QH_TEST(regs_meet_window_solver, 1800000) {
     seen.solved = h.axil.read(QH_CNT_OUTCOME_SOLVED);
     seen.solves_done = h.axil.read(QH_CNT_SOLVES_DONE);
   };
-  const SolveOutcome quiet = run_forked<SolveOutcome>(h, [&] {
+  const SolveOutcome quiet = run_forked<SolveOutcome>(h, "run without window reads", [&] {
     if (!h.drain(600000)) fail("output did not drain");
     SolveOutcome seen;
     outcome(seen);

@@ -17,6 +17,7 @@
 #include <vector>
 
 #include "Vqh_top.h"
+#include "forked_run.h"
 #include "cov_bench.h"
 #include "qh_regs.h"
 
@@ -392,58 +393,6 @@ QH_TEST(solver_unloaded_channel, 1500000) {
 
 namespace {
 
-// a child process must not write into the parent's trace file
-void discard_trace(Harness& h) {
-  if (h.options().trace.empty()) return;
-  const int null = open("/dev/null", O_WRONLY);
-  for (const auto& entry : std::filesystem::directory_iterator("/proc/self/fd")) {
-    std::error_code error;
-    const auto target = std::filesystem::read_symlink(entry.path(), error);
-    if (!error && std::filesystem::equivalent(target, h.options().trace, error))
-      dup2(null, std::stoi(entry.path().filename().string()));
-  }
-}
-
-// a first run that only times the solve is the same simulation as the second up to the point where they
-// part, so it is forked there instead of run again from reset. The child hands back one value, writes its
-// own coverage file and leaves with _exit, which keeps it from printing a verdict.
-template <typename Value>
-Value run_forked(Harness& h, const std::function<Value()>& body) {
-  static_assert(std::is_trivially_copyable_v<Value>);
-  int link[2];
-  if (pipe(link) != 0) fail("no pipe for the forked first run");
-  std::fflush(stdout);
-  h.top().prepareClone();
-  const pid_t child = fork();
-  h.top().atClone();
-  if (child < 0) fail("fork of the first run failed");
-
-  if (child == 0) {
-    close(link[0]);
-    discard_trace(h);
-    int status = 1;
-    try {
-      const Value value = body();
-      if (write(link[1], &value, sizeof value) == ssize_t(sizeof value)) status = 0;
-    } catch (const std::exception& error) {
-      h.log(std::string("first run failed: ") + error.what());
-    }
-    h.top().final();
-    std::fflush(stdout);
-    _exit(status);
-  }
-
-  close(link[1]);
-  Value value{};
-  const ssize_t got = read(link[0], &value, sizeof value);
-  close(link[0]);
-  int status = 0;
-  if (waitpid(child, &status, 0) != child || !WIFEXITED(status) || WEXITSTATUS(status) != 0 ||
-      got != ssize_t(sizeof value))
-    fail("the forked first run did not finish");
-  return value;
-}
-
 // The projector writes the idle bank's shift word just before it requests the commit, so reads of the word
 // bound the request: after the issue of the last read that returns the old word, and no later than the
 // return of the first that does not. Bank 1 is the idle one after reset.
@@ -488,7 +437,7 @@ void setup_repeat(Harness& h, SolverRun& run) {
 // forked at the window-end boundary, ahead of every action of the second run
 uint64_t commit_boundary(Harness& h, SolverRun& run) {
   if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
-  const uint64_t first = run_forked<uint64_t>(h, [&run] {
+  const uint64_t first = run_forked<uint64_t>(h, "forked first run", [&run] {
     for (uint64_t boundary = run.window_end + 2; boundary <= run.probe_first; ++boundary) {
       if (!run.bench.wait_boundaries(boundary, 100000)) break;
       if (run.first_new_spectrum()) return run.report_latency(false);
@@ -587,7 +536,7 @@ struct ProjectionTiming {
 // forked at the window-end boundary, ahead of the reload of the second run
 ProjectionTiming projection_timing(Harness& h, SolverRun& run, uint32_t stale) {
   if (!run.bench.wait_boundaries(run.window_end + 1, 1400000)) fail("stream stalled before the close");
-  const ProjectionTiming timing = run_forked<ProjectionTiming>(h, [&h, &run, stale] {
+  const ProjectionTiming timing = run_forked<ProjectionTiming>(h, "forked first run", [&h, &run, stale] {
     const uint64_t close = run.bench.boundary_cycle(run.window_end);
     const auto seen = watch_request(h, stale, close, 80000);
     if (!seen) fail("first run: bank 1 shift word did not change after the close");
@@ -704,7 +653,7 @@ namespace {
 // a first run without aborts, forked before the close, finds how long after the window-end boundary the
 // commit is requested
 RequestBounds request_delay(Harness& h, SolverRun& run, uint32_t stale) {
-  return run_forked<RequestBounds>(h, [&h, &run, stale] {
+  return run_forked<RequestBounds>(h, "forked first run", [&h, &run, stale] {
     if (!run.bench.wait_boundaries(run.window_end + 1, 100000)) fail("stream stalled before the close");
     const uint64_t close = run.bench.boundary_cycle(run.window_end);
     const auto seen = watch_request(h, stale, close, 80000);
