@@ -368,13 +368,6 @@ check that every error kind, an early sos on a channel edge, at least ten
 hand-overs, an overrun, a rejected write, a clear on an event and a channel
 error between spectra were seen.
 
-Build and run it from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert --x-assign unique --x-initial unique \
-     -Wno-fatal -f rtl/qh_ingest.f dv/unit/ingest/tb_qh_ingest.sv \
-     --top-module tb_qh_ingest -Mdir build/ingest/obj
-   build/ingest/obj/Vtb_qh_ingest +verilator+rand+reset+2
-
-``+seed=N`` replaces the fixed stimulus seed.
+``make build/unit/ingest/passed`` builds and runs it with the assertions on
+and a random initial state. ``+seed=N`` on the binary replaces the fixed stimulus
+seed.
