@@ -88,23 +88,25 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched``, ``qh_dma``, the five sub-units of ``qh_bf`` and seven
-       sub-units of ``qh_acm`` and ``qh_mvu`` meet every layout criterion with
-       the present config and SDC. ``qh_sched`` was laid out before the one
-       term that gates its advance by the enable was added. The units ``qh_bfp``, ``qh_mgs``,
-       ``qh_proj`` and ``qh_ingest``, the ``qh_regs`` and ``qh_wstore``
-       sub-units and the other sub-units of ``qh_acm`` and ``qh_mvu`` have
-       not finished layout, so the
-       block is not yet a release. The earlier results of ``qh_regs`` were
-       taken with the port delays from the ideal clock edge and on older RTL,
-       and are superseded. ``wstore_row`` reached detailed routing with the
-       lower utilization of the designs with many ports, and its router was
-       stopped by the kernel's out-of-memory killer at 10.6 GB while
-       simulation builds shared the machine, so it must run with little else
-       beside it. ``wstore_read`` stopped in pin placement before the
-       config gave the designs with many ports a lower utilization, and has
-       not run again. ``mvu_file`` (44,432 cells), ``qh_proj`` and
-       ``qh_ingest`` are past the 40,000-cell line and are planned whole.
+     - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``
+       and seven sub-units of ``qh_acm`` and ``qh_mvu`` meet every layout
+       criterion with the present config and SDC. ``qh_sched`` was laid out
+       before its window logic gained the enable term in its advance and the
+       registered new-mark outputs, and ``qh_dma`` before its export took a
+       record in the cycle after the last write response, so both must be
+       laid out again. The units ``qh_mgs``, ``qh_proj`` and ``qh_ingest``,
+       the ``qh_regs`` and ``qh_wstore`` sub-units and the other sub-units of
+       ``qh_acm`` and ``qh_mvu`` have not finished layout, so the block is
+       not yet a release. The earlier results of ``qh_regs`` were taken with
+       the port delays from the ideal clock edge and on older RTL, and are
+       superseded. ``wstore_row`` reached detailed routing with the lower
+       utilization of the designs with many ports, and its router was stopped
+       by the kernel's out-of-memory killer at 10.6 GB while simulation
+       builds shared the machine, so it must run with little else beside it.
+       ``wstore_read`` reached detailed routing and was stopped at 4.1 GB to
+       keep memory for two larger layouts. ``mvu_file`` (44,432 cells),
+       ``qh_proj`` and ``qh_ingest`` are past the 40,000-cell line and are
+       planned whole.
    * - ``make ci`` run time
      - ``.ci/run`` from a clean clone took 46 minutes on two cores and 16
        minutes on eight idle cores, which meets both aims. The two runs were
@@ -126,8 +128,9 @@ Checks not run or not in CI
    * - Hold at unit inputs
      - Unit-level timing before placement shows hold failures of up to 30 ps
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
-       ``qh_mgs``, ``qh_ingest``). Input hold after repair is met in every
-       design laid out so far, but none of them has those macros.
+       ``qh_mgs``, ``qh_ingest``). In layout, ``qh_bfp`` meets input hold
+       at BC after repair with +12.7 ps, and the other three have not been
+       laid out.
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.

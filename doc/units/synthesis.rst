@@ -438,15 +438,17 @@ qh_bf_out       9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34
 qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.0          met
 qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
+qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
 Every design in the table meets every layout criterion. ``qh_sched`` was
-laid out before the schedule's advance was gated by the enable (one more
-term in an AND of ``qh_sched_window``), and the others on the present RTL.
-Every sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
-``qh_mvu_lane`` 54 minutes and ``qh_sched`` 50
-minutes. ``qh_dma`` took 3.6 hours and ``qh_bf_out``
-4.5 hours on a machine loaded by three layouts and several simulation builds.
+laid out before its window logic gained the enable term in its advance and the
+registered new-mark outputs, ``qh_dma`` before its export took a record in the
+cycle after the last write response, and the others on the present RTL. Every
+sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
+``qh_mvu_lane`` 54 minutes and ``qh_sched`` 50 minutes. ``qh_bfp`` took 1.7
+hours, ``qh_dma`` 3.6 hours and ``qh_bf_out`` 4.5 hours on a machine loaded by
+three layouts and several simulation builds.
 A hold slack of +0.0 ps belongs to a port-to-port path with no cell, such as
 ``seq_ctl`` to ``lane_ctl`` in ``qh_mvu_datapath`` or ``m_axi_rdata`` to
 ``wload.st_data`` in ``qh_dma``, where the 20 ps minimum input delay and the
@@ -487,9 +489,9 @@ stopped under the ideal-clock delays.
 
 Hold at the unit inputs is checked with the SDC's 20 ps minimum input
 delay after the flow's hold repair, and it is met in every design in the
-table. The input-to-macro hold misses of the synthesis run (``qh_bfp``,
-``qh_wstore``, ``qh_ingest`` and ``qh_mgs``) are not yet checked, because no
-design with those macros has finished layout.
+table. Of the units with input-to-macro hold misses in the synthesis run,
+``qh_bfp`` meets input hold at BC after repair with +12.7 ps, and ``qh_wstore``,
+``qh_ingest`` and ``qh_mgs`` have not finished layout.
 
 Gate-level checks
 -----------------
@@ -598,8 +600,7 @@ The following were not run or did not finish, and none of them counts as
 passed:
 
 - ``make pnr`` of every design not in the layout table above: the units
-  ``qh_bfp``, ``qh_mgs``, ``qh_proj`` and
-  ``qh_ingest``, and the sub-units ``regs_control``, ``regs_results``,
+  ``qh_mgs``, ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_control``, ``regs_results``,
   ``wstore_read``, ``wstore_row``, ``wstore_ram``,
   ``wstore_host``, ``wstore_bank``, ``wstore_stage``, ``acm_rdport``,
   ``acm_ctrl`` and ``mvu_file``.

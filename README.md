@@ -112,7 +112,7 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
 and its reasons are in the synthesis document, section Layout). The port
 delays are taken from the clock at a flop of the design, so that port paths
-see the clock tree's insertion delay at both ends as on the chip. Fourteen
+see the clock tree's insertion delay at both ends as on the chip. Fifteen
 designs have been laid out with this SDC and meet every criterion. The other
 units and sub-units have not finished layout, so the block is not yet a
 release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
@@ -134,6 +134,7 @@ design of the plan has its report.
 | qh_dma | whole | 10,394 | 12,651 of 12,651 | 0 | +97.3 ps | +0.0 ps | `make pnr` |
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
 | qh_sched | whole | 12,180 | 13,471 of 13,471 | 0 | +81.6 ps | +28.4 ps | `make pnr` |
+| qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
 
 Input hold at BC is met in every design above, with the SDC's 20 ps minimum
 input delay.
