@@ -113,7 +113,9 @@ and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
 and its reasons are in the synthesis document, section Layout). The port
 delays are taken from the clock at a flop of the design, so that port paths
 see the clock tree's insertion delay at both ends as on the chip. Fifteen
-designs have been laid out with this SDC and meet every criterion. The other
+designs have been laid out with this SDC and meet every criterion, of which
+`qh_sched` and `qh_dma` were laid out before their latest RTL changes (synthesis
+document, section Results). The other
 units and sub-units have not finished layout, so the block is not yet a
 release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
 design of the plan has its report.
