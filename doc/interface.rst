@@ -51,11 +51,10 @@ weights are loaded or a commit writes its slot's bank.
 Input stream
 ------------
 
-Each ``s_axis`` beat carries eight samples of 8+8 bits, sample j in bits
-16j+15 to 16j. ``s_axis_tuser[7:0]`` is the channel and ``s_axis_tuser[8]`` is
-sos. A channel takes four consecutive accepted beats, and beat b carries inputs
-8b to 8b+7. A spectrum is channels 0 to 255 in order, 1024 beats, with sos on
-channel 0 beat 0 only. ``s_axis_tready`` is high in every cycle out of reset.
+Sample j of an ``s_axis`` beat is placed in ``s_axis_tdata`` bits 16j+15 to
+16j. A channel takes four consecutive accepted beats, and beat b carries inputs
+8b to 8b+7. A spectrum is the 1024 beats of channels 0 to 255 in order, and sos
+is set on beat 0 of channel 0 only.
 
 Framing
 ~~~~~~~
@@ -107,12 +106,10 @@ counted. An aborted spectrum that had written no beat leaves nothing.
 AXI4-Lite
 ---------
 
-The host port is an AXI4-Lite slave with 32-bit data and a 20-bit byte
-address. It takes one read and one write at a time, and the two run
+The host port takes one read and one write at a time, and the two run
 independently of each other. ``s_axil_awready`` and ``s_axil_wready`` are high
 whenever the slave holds no write address or no write data respectively, and
-``s_axil_arready`` is high whenever no read is in progress. All three are low
-while ``rst_n`` is low and high in the first cycle after it rises.
+``s_axil_arready`` is high whenever no read is in progress.
 
 The write address and the write data may arrive in either order or together.
 A second address or data beat is accepted while the response to the first
@@ -124,19 +121,17 @@ cycle T + 3, and ``s_axil_bvalid`` rises in cycle T + 4. The response to a
 
 Register reads return ``s_axil_rvalid`` four cycles after the address
 handshake. Reads of the memory windows are forwarded to the memory that owns
-them and wait for a free RAM cycle, so their latency varies. ``s_axil_bvalid``
-and ``s_axil_rvalid`` are low while ``rst_n`` is low.
+them, and their latency is given in section Where requests meet.
 
 Every access is one aligned 32-bit word. Address bits 1:0 are ignored, and so
-are ``s_axil_awprot`` and ``s_axil_arprot``. A register write with
-``s_axil_wstrb`` other than ``4'hf`` is rejected. The response is SLVERR, with
-no effect and read data of zero, for:
+are ``s_axil_awprot`` and ``s_axil_arprot``. The response is SLVERR, with no
+effect and read data of zero, for:
 
 * an address outside the register map and the memory windows, including the
   unused words of the register page,
 * a write to a memory window,
 * a write to a read-only register (marked RO below),
-* a register write with a partial strobe,
+* a register write with ``s_axil_wstrb`` other than ``4'hf``,
 * a write of an illegal value to ``N_INT`` or ``SOLVER_COLUMNS``,
 * a descriptor-ring write refused by the ring rules (section Descriptor ring
   and export).
@@ -177,9 +172,9 @@ zero and are ignored on write. The header also gives the beat numbers and
 ``QH_EXPORT_RECORD_OFFSET(slot)`` as the byte offset from ``EXPORT_BASE``) and
 of the statistics record (``QH_STATS_``).
 
-Access types are RW (read and write), RO (read only, a write returns SLVERR),
-W1C (write one to clear), WC (a write of any value clears) and WO (writes have
-an effect, reads return zero).
+Access types are RW (read and write), RO (read only), W1C (write one to clear),
+WC (a write of any value clears) and WO (writes have an effect, reads return
+zero).
 
 Control and schedule
 ~~~~~~~~~~~~~~~~~~~~
@@ -198,13 +193,12 @@ offset  name          access reset      fields
                                         slot, 0 disables the rule
 ======= ============= ====== ========== ====================================================
 
-A write to ``N_INT`` of a value below 1024, above 16384 or not a multiple of 32
-returns SLVERR and leaves the register unchanged. A new value takes effect at
-the first spectrum boundary after the write, which restarts the schedule and
-starts its spectrum 0. A write of the value already in force does not restart
-it. A write of 1 to ``CONTROL.ENABLE`` while it is clear restarts the
-schedule at the next boundary, and a write of 1 while it is already set has no
-effect on the schedule. Clearing it stops new window marks, and the windows
+``N_INT`` accepts the multiples of 32 from 1024 to 16384. A new value takes
+effect at the first spectrum boundary after the write, which restarts the
+schedule and starts its spectrum 0. A write of the value already in force does
+not restart it. A write of 1 to ``CONTROL.ENABLE`` while it is clear restarts
+the schedule at the next boundary, and a write of 1 while it is already set has
+no effect on the schedule. Clearing it stops new window marks, and the windows
 left open are dropped by the next restart without an outcome.
 ``STATUS.SOLVER_BUSY`` is high from the start of a solve until its commit is
 applied or discarded. The schedule and its rules are given in the schedule unit
@@ -235,7 +229,8 @@ FRAME_ERROR a framing error of any kind
 SOLVE_DONE  the subspace solver finished a solve
 =========== ===================================================================
 
-An event in the cycle that a write of one clears its bit leaves the bit set.
+An event in the cycle that a write of one clears its ``IRQ_STATUS`` or
+``STALE_SLOTS`` bit leaves the bit set.
 ``irq`` is the OR of the status bits that are enabled, registered, so it
 follows a status or enable change by one cycle.
 
@@ -252,12 +247,11 @@ offset  name             access reset fields
 0x050   SOLVER_ALPHA     RW     0     VALUE (15:0)
 ======= ================ ====== ===== ==============
 
-``SOLVER_COLUMNS`` accepts 1 to 4, and any other value returns SLVERR. A
-``SOLVER_MAX_ITER`` of 0 acts as 1. ``SOLVER_TOLERANCE`` and
-``SOLVER_COLLAPSE`` are unsigned fractions in units of 2^-16, and
-``SOLVER_ALPHA`` is unsigned 8.8. Their use in the iteration and the rank
-decision is given in the solver unit document, section Solver parameters. The
-five values are sampled when a solve starts, so a change affects the next
+``SOLVER_COLUMNS`` accepts 1 to 4. A ``SOLVER_MAX_ITER`` of 0 acts as 1.
+``SOLVER_TOLERANCE`` and ``SOLVER_COLLAPSE`` are unsigned fractions in units of
+2^-16, and ``SOLVER_ALPHA`` is unsigned 8.8. Their use in the iteration and the
+rank decision is given in the solver unit document, section Solver parameters.
+The five values are sampled when a solve starts, so a change affects the next
 solve.
 
 Slot table
@@ -334,12 +328,11 @@ offset  name                    access reset event counted
 ======= ======================= ====== ===== ================================================
 
 Every counter, the clip counters included, is 32 bits and saturates at
-2^32 - 1. A write of any value with a full strobe clears it. Neither a read
-nor a statistics record clears a counter. A framing error
-or a clipped sample reaches its counter two cycles after the cycle in which its
-beat is accepted. A read samples the counter in the cycle after its address
-handshake, so it includes every event that reached the counter up to and
-including the handshake cycle. A clear removes every event that reached the
+2^32 - 1. Neither a read nor a statistics record clears a counter. A framing
+error or a clipped sample reaches its counter two cycles after the cycle in
+which its beat is accepted. A read samples the counter in the cycle after its
+address handshake, so it includes every event that reached the counter up to
+and including the handshake cycle. A clear removes every event that reached the
 counter before the cycle in which the write takes effect. An event that reaches
 it in that cycle is kept, and the counter reads 1 afterwards (or the event's
 weight, for ``CNT_SATURATIONS``).
@@ -390,11 +383,13 @@ At a boundary the two bits of a slot are updated in this order:
    ACTIVE_BANK, and an applied rank-0 commit clears USE_PROJECTED,
 3. a stale revert clears USE_PROJECTED.
 
-ACTIVE_BANK changes only in step 2, and a discarded commit changes neither
-bit. While USE_PROJECTED is clear, ACTIVE_BANK therefore names the bank of the
-slot's last applied commit of nonzero rank (0 after reset), and the next such
-commit is written into the other bank. Both bits follow every boundary,
-including one whose spectrum the output FIFO drops.
+ACTIVE_BANK changes only in step 2, and a discarded commit changes neither bit.
+A stale revert does not discard a commit of the same slot at the same boundary,
+so a commit of nonzero rank that meets a revert toggles ACTIVE_BANK and leaves
+USE_PROJECTED clear. While USE_PROJECTED is clear, ACTIVE_BANK therefore names
+the bank of the slot's last applied commit of nonzero rank (0 after reset), and
+the next such commit is written into the other bank. Both bits follow every
+boundary, including one whose spectrum the output FIFO drops.
 
 ``SLOT_RESULT`` s holds the rank, the iteration count and the kept-column mask
 of the slot's last finished solve. Bit k of KEPT is set when column k was kept,
@@ -446,9 +441,10 @@ on a read error and is cleared when ``RING_CONTROL.ENABLE`` is written from 0
 to 1, and an error in that same cycle leaves it set. The ring and export
 behaviour is given in section Host memory below.
 
-The ring registers are checked when they are written. A write that would
-break the ring returns SLVERR and leaves every register unchanged. The checks
-use ``RING_HEAD`` and BUSY as they stand when the write is carried out.
+The ring registers are checked when they are written, and a write that would
+break the ring returns SLVERR. The checks use ``RING_HEAD`` and BUSY as they
+stand in the cycle in which the write is carried out, before a move of
+``RING_HEAD`` in that cycle.
 
 ================================== ==================================================
 write                              refused when
@@ -483,14 +479,15 @@ those entries are read again with their present contents. To drop queued
 entries, software disables the ring, waits for BUSY low, writes ``RING_TAIL``
 and enables the ring again.
 
-An entry whose set is being read when the ring is disabled is finished. Its
-group is written, ``RING_HEAD`` passes it, and no later entry is read. BUSY
-stays high until then, and an enable is refused while it does, because the
-enable clears ``RING_HEAD`` and the finished entry would then move it. Since
-the enable sets ``RING_HEAD`` to zero, software normally writes ``RING_TAIL``
-(0, or the number of entries it has placed from entry 0) before it enables the
-ring. A write of 1 to ENABLE while it is set is accepted and has no effect, so
-a ring stopped on an error stays stopped.
+An enable sets ``RING_HEAD`` to zero, so software normally writes
+``RING_TAIL`` (0, or the number of entries it has placed from entry 0) before
+it enables the ring. An entry whose set is being read when the ring is
+disabled is finished. Its group is written, ``RING_HEAD`` passes it, and no
+later entry is read. BUSY stays high until then, and an enable is refused while
+it does, because the finished entry would move ``RING_HEAD`` after the enable
+had cleared it. A write of 1 to ENABLE while it is set is accepted and has no
+effect, so a ring stopped on an error stays stopped until it is disabled and
+enabled again.
 
 Host address map
 ----------------
@@ -529,13 +526,12 @@ the specification, section Weights.
 
 The ring holds ``RING_SIZE`` entries. The host advances ``RING_TAIL`` past the
 entries it has written and the block advances ``RING_HEAD`` past each entry
-whose group has been handed to the weight store. Enabling the ring sets
-``RING_HEAD`` to zero. The ring runs while it is enabled and head differs from
-tail, one channel at a time. A read response other than OKAY, on a descriptor
-or on weight data, stops the ring with the channel uncommitted, sets the ring
-error status and raises its interrupt. The ring stays stopped until it is
-disabled and enabled again. The staged beats of a failed set are dropped, so a
-channel never runs on part of a set.
+whose group has been handed to the weight store. The ring runs while it is
+enabled and head differs from tail, one channel at a time. A read response
+other than OKAY, on a descriptor or on weight data, stops the ring with the
+channel uncommitted, sets the ring error status and raises its interrupt. The
+staged beats of a failed set are dropped, so a channel never runs on part of a
+set.
 
 EXOKAY counts as an error, on reads and on writes. AXI4 gives EXOKAY only in
 answer to an exclusive access, and the block issues none (``ARLOCK`` and
@@ -570,13 +566,15 @@ whose first address timed out. A truncated record has status bit 0 clear and
 bit 1 set, and it counts as done as well as truncated. An export that is due
 while the write side is busy is skipped and counted. If the first burst
 address is not accepted within ``AW_TIMEOUT`` cycles, the address is still
-held until it is accepted, that burst is then sent with write strobes off, and
-the export is skipped and counted with no further burst. An ``AW_TIMEOUT`` of
-0 disables the timeout, so the record waits for its address. If the ACM's next
-pass reaches the slot before every row has been read, the remaining beats go
-out with strobes off and the status beat marks the record truncated. A write
-response other than OKAY is counted and raises an interrupt, including the
-response to a burst sent with strobes off.
+held until it is accepted, that burst is then sent with write strobes off and
+a correct WLAST, and the export is skipped and counted with no further burst.
+An ``AW_TIMEOUT`` of 0 disables the timeout, so the record waits for its
+address. The ACM's next pass waits for the export to read the slot's rows for
+at most 1,024 cycles from the close. If the pass reaches the slot before every
+row has been read, the remaining beats go out with strobes off and the status
+beat marks the record truncated. A write response other than OKAY is counted
+in ``CNT_WRITE_ERRORS`` and raises ``WRITE_ERROR``, including the response to
+a burst sent with strobes off.
 
 Statistics records
 ~~~~~~~~~~~~~~~~~~
@@ -584,25 +582,25 @@ Statistics records
 While ``STATS_PERIOD`` is not zero, a statistics record comes due at every
 ``STATS_PERIOD``-th spectrum boundary, counted from the cycle in which the
 latest write of ``STATS_PERIOD`` takes effect, a write of the value already in
-force included. A boundary in that cycle belongs to the new count. Writing 0
-stops further records, and a record already on the bus is finished. Every
+force included. A boundary in that cycle is the first of the new count. Writing
+0 stops further records, and a record already on the bus is finished. Every
 record is written to the same place, ``STATS_BASE``, so software copies a
 record out before the next one is due.
 
 The record is captured at the boundary that makes it due, accepted on
 ``s_axis`` in cycle A. The counter and clip-counter fields hold what a read
 sampling in cycle A + 1 returns, so they include every event that reached the
-counter up to and including cycle A. The slot fields and SPECTRUM hold the
-state in force for the spectrum that the boundary starts, which is what a
-``SLOT_STATUS`` read sampling in cycle A + 2 returns. The slot results
+counter up to and including cycle A. The ``SLOT_STATUS`` words and SPECTRUM
+hold the state in force for the spectrum that the boundary starts, which is
+what a ``SLOT_STATUS`` read sampling in cycle A + 2 returns. The slot results
 (``SLOT_RESULT`` and its five values) are copied in cycle A + 1 and are what a
 read sampling in that cycle returns, so a solve whose result arrives in cycle A
 shows in the next record. Nothing that happens while the record is being
 written changes it.
 
-The record is 159 beats of 64 bits (1,272 bytes), written in order in bursts
-of 16 beats with the status beat last. Its 32-bit words are placed with the
-lower-numbered word in bits 31:0.
+The record is 159 beats of 64 bits (1,272 bytes), written in order with the
+status beat last. Its 32-bit words are placed with the lower-numbered word in
+bits 31:0.
 
 ======= ===================================================================
 beat    contents
@@ -611,9 +609,9 @@ beat    contents
 1-13    event counters 0x200 to 0x260 in offset order, two a beat, bits
         63:32 of beat 13 zero
 14-29   clip counters 0 to 31, two a beat
-30-157  four beats for each slot s, from beat 30 + 4s:
-        ``SLOT_STATUS`` s and ``SLOT_RESULT`` s; lambda 0 and lambda 1;
-        lambda 2 and lambda 3; sigma^2 and a zero word
+30-157  four beats for slot s from beat 30 + 4s, which hold in turn
+        ``SLOT_STATUS`` s and ``SLOT_RESULT`` s, lambda 0 and lambda 1,
+        lambda 2 and lambda 3, and sigma^2 and a zero word
 158     status: bit 0 complete, SEQUENCE in 63:48
 ======= ===================================================================
 
@@ -626,38 +624,31 @@ after reset and holds its last value while the schedule is stopped.
 
 Lambda k is the Rayleigh-quotient estimate of column k of the slot's last
 finished solve, and sigma^2 its noise eigenvalue (trace - sum of the kept
-lambdas) / (32 - d). Each is an IEEE 754 binary32 value in the units of the
-exported covariance entries, R summed over the window. The solver's 18-bit
-mantissa fills the top 18 bits of the significand, so the conversion is exact.
-A column that was not kept, or lies beyond the solve's column count, reads
-0.0, and so do all five values of a slot that has not finished a solve since
-reset.
+lambdas) / (32 - d), where d is the solve's column count. Each is an IEEE 754
+binary32 value in the units of the exported covariance entries, R summed over
+the window. The solver's 18-bit mantissa fills the top 18 bits of the
+significand, so the conversion is exact. A column that was not kept, or lies
+beyond the solve's column count, reads 0.0, and so do all five values of a slot
+that has not finished a solve since reset.
 
 A statistics record that comes due while the write side carries a covariance
-record or an earlier statistics record is skipped and counted, and so is a
-covariance export that comes due while a statistics record is being written.
-When both come due in one cycle, the covariance record is written and the
-statistics record is skipped and counted. If the first burst address of a
-statistics record is not accepted within ``AW_TIMEOUT`` cycles, the address is
-held until it is accepted, that burst is sent with write strobes off and a
-correct WLAST, and the record is skipped and counted with no further burst.
-A record is done when the response to its last burst arrives, and a write
-response other than OKAY is counted in ``CNT_WRITE_ERRORS`` and raises
-``WRITE_ERROR`` as for the covariance export.
+record or an earlier statistics record is skipped and counted. When a
+statistics record and a covariance export come due in one cycle, the
+covariance record is written and the statistics record is skipped and counted.
+The ``AW_TIMEOUT`` and write-response rules of the covariance export hold for
+statistics records too. A record of either kind is done when the response to
+its last burst arrives.
 
 Where requests meet
 -------------------
 
-The table gives the outcome wherever two requests can meet on one register or
-resource in the same cycle or while one is in progress.
+The table gives the outcome where two requests meet on one register or
+resource in the same cycle, or while one is in progress, for the cases that
+are not given with the register or function concerned.
 
 ============================================ ====================================================
 requests                                     outcome
 ============================================ ====================================================
-counter event and a write that clears it     the counter reads 1 afterwards
-interrupt or stale event and a write of one  the bit stays set
-that clears its ``IRQ_STATUS`` or
-``STALE_SLOTS`` bit
 write of ``N_INT`` or ``CONTROL`` that       the boundary sees the new value, so a restart or a
 takes effect in the cycle in which a         stop applies there. A write that takes effect one
 boundary's sos beat is accepted              cycle later is seen from the next boundary
@@ -670,8 +661,7 @@ cycle after a boundary's sos beat is         requested earlier applies at this b
 accepted, or later
 second ``TABLE_COMMIT`` with GO set, or one  neither write has an effect, so the next boundary
 with GO clear, while a commit is pending     applies the shadow once, with every shadow write
-                                             accepted before it
-AXI4-Lite read and write of one register     either order, the read returns the old or new value
+                                             that the boundary sees
 host memory-window read and any other user   the other user wins, and the host read waits for a
 of that RAM (BF weight read, projector,      free cycle, at most as long as the table below
 weight-load group, solver)                   gives. The read returns the word as it stands in
@@ -684,27 +674,6 @@ weight-load group and the projector lock     the group waits until the projector
                                              read, and a commit already requested still applies
 remap and commit at one boundary             the remap is applied first, so the commit is
                                              discarded and counted
-stale revert and commit of one slot at one   the commit is applied and the revert after it, so
-boundary                                     ACTIVE_BANK toggles and USE_PROJECTED is clear
-export due while a record is being written   the new export is skipped and counted
-statistics record and covariance export due  the covariance record is written, the statistics
-in one cycle                                 record is skipped and counted
-statistics record due while a statistics     the new record is skipped and counted
-record is being written
-write of ``EXPORT_BASE`` or ``STATS_BASE``   the record is finished at its old base, and the
-while a record is being written              new base applies from the next record
-write of ``STATS_PERIOD`` and a boundary in  the boundary is the first of the new count
-the cycle the write takes effect
-write of ``EXPORT_PERIOD``, or a write that  the close is the first of the slot's new count
-sets a slot's ``EXPORT_ENABLE`` bit, and a
-close of that slot
-export reads and the next ACM pass           the pass waits up to 1,024 cycles from the close,
-                                             then remaining beats go with strobes off and the
-                                             record is marked truncated
-ring enabled again while a load is under way the enable is refused with SLVERR while
-                                             ``RING_STATUS.BUSY`` is set
-write of ``RING_TAIL`` and ``RING_HEAD``     the write is checked against ``RING_HEAD`` before
-passing an entry in the same cycle           it moves
 ============================================ ====================================================
 
 A memory-window read that waits w cycles is answered with ``s_axil_rvalid``

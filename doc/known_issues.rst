@@ -136,16 +136,19 @@ Checks not run or not in CI
        which covers the first bursts of a record and not the whole record.
        Unbounded attempts did not finish within 15 minutes.
    * - Register collisions not reached
-     - No test reaches a counter's saturation at 2^32 - 1, which takes 2^32
-       events and is out of reach of a top-level simulation. A clear meeting
-       an event in its exact cycle is swept on 14 counters and on the
-       ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR and WRITE_ERROR.
-       It is not swept on the other counters (``CNT_SATURATIONS`` with its
-       weight among them), on STALE and SOLVE_DONE, or on
-       ``TABLE_STATUS.REJECT``. A rejection reported within three cycles of
-       its ``TABLE_WRITE`` can meet a clear only if the clear is carried out
-       in those cycles, which the rule that a write waits for the response
-       before it seems to exclude. This was found by reasoning and has not
+     - A counter's saturation at 2^32 - 1 is out of reach of a top-level
+       simulation and is reached only by the ``regs_edges`` unit testbench
+       (``make build/unit/regs_edges/passed``), which presets counters near
+       the top. That bench also writes clears, ``IRQ_STATUS`` and
+       ``STALE_SLOTS`` in the cycle of random events, but it requires one
+       such meeting of each kind, not one on every counter or bit. At the top
+       level a clear meeting an event in its exact cycle is swept on 14
+       counters and on the ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR
+       and WRITE_ERROR only. No test sweeps it on ``TABLE_STATUS.REJECT``,
+       which is outside that bench. A rejection reported within three cycles
+       of its ``TABLE_WRITE`` can meet a clear only if the clear is carried
+       out in those cycles, which the rule that a write waits for the
+       response before it seems to exclude. This was found by reasoning and has not
        been probed.
 
 Weaknesses

@@ -284,8 +284,8 @@ decides a commit. In about one commit request in four, the revert of the same
 slot is driven in the same cycle. Whenever such a commit is applied with
 nonzero rank, the slot's bank bit must have toggled and its use-projected bit
 must be clear after the boundary, as the interface document gives in section
-Where requests meet, and the run with seed 1 reaches this 625 times. Host reads
-cover every region, and reset is applied in mid-traffic with traffic in the
+Registers, under Slot status, and the run with seed 1 reaches this 625 times.
+Host reads cover every region, and reset is applied in mid-traffic with traffic in the
 first cycle after it. The run is one million cycles and fails unless each of
 these cases was reached.
 
