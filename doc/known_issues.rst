@@ -94,7 +94,11 @@ Checks not run or not in CI
        before its window logic gained the enable term in its advance and the
        registered new-mark outputs, and ``qh_dma`` before its export took a
        record in the cycle after the last write response, so both must be
-       laid out again. The units ``qh_mgs``, ``qh_proj`` and ``qh_ingest``,
+       laid out again. ``qh_mgs`` was laid out once and misses hold at BC
+       by 1.8 ps after repair, from a flop to the write data of its Q-store
+       macro (synthesis document, section Results). Its second attempt would
+       give hold repair a margin of a few picoseconds. The units ``qh_proj``
+       and ``qh_ingest``,
        the ``qh_regs`` and ``qh_wstore`` sub-units and the other sub-units of
        ``qh_acm`` and ``qh_mvu`` have not finished layout, so the block is
        not yet a release. The earlier results of ``qh_regs`` were taken with
@@ -129,8 +133,9 @@ Checks not run or not in CI
      - Unit-level timing before placement shows hold failures of up to 30 ps
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,
        ``qh_mgs``, ``qh_ingest``). In layout, ``qh_bfp`` meets input hold
-       at BC after repair with +12.7 ps, and the other three have not been
-       laid out.
+       at BC after repair with +12.7 ps and ``qh_mgs`` misses it by 0.2 ps
+       (``hostrd.addr[8]`` to its Q-store macro). The other two have not
+       been laid out.
    * - Export progress proof
      - The SymbiYosys progress property of the export is bounded at depth 80,
        which covers the first bursts of a record and not the whole record.

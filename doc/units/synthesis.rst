@@ -439,9 +439,19 @@ qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.
 qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
 qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
+qh_mgs          25,223 26,522 0        0   +45.1    +24.1   +559.4   -1.8    -0.2          missed
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table meets every layout criterion. ``qh_sched`` was
+Every design in the table but ``qh_mgs`` meets every layout criterion.
+``qh_mgs`` misses hold at BC after the flow's hold repair by 1.8 ps from
+``u_ctrl.u_cmd.store_wdata[4]`` to the write data of its Q-store macro, whose
+clock arrives 16 ps after the flop's and whose hold time is 50 ps, and by
+0.2 ps from ``hostrd.addr[8]`` to the address of that macro. The repair
+met hold after global routing, and the routed parasitics took the last
+picoseconds. A second attempt would give hold repair a margin
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) of a few picoseconds. ``qh_mgs``
+was laid out before the solve learned to drop a warm-start column cut by a
+remap. ``qh_sched`` was
 laid out before its window logic gained the enable term in its advance and the
 registered new-mark outputs, ``qh_dma`` before its export took a record in the
 cycle after the last write response, and the others on the present RTL. Every
@@ -489,9 +499,10 @@ stopped under the ideal-clock delays.
 
 Hold at the unit inputs is checked with the SDC's 20 ps minimum input
 delay after the flow's hold repair, and it is met in every design in the
-table. Of the units with input-to-macro hold misses in the synthesis run,
-``qh_bfp`` meets input hold at BC after repair with +12.7 ps, and ``qh_wstore``,
-``qh_ingest`` and ``qh_mgs`` have not finished layout.
+table but ``qh_mgs``. Of the units with input-to-macro hold misses in the
+synthesis run, ``qh_bfp`` meets input hold at BC after repair with +12.7 ps,
+``qh_mgs`` misses it by 0.2 ps, and ``qh_wstore`` and ``qh_ingest`` have not
+finished layout.
 
 Gate-level checks
 -----------------

@@ -115,7 +115,9 @@ delays are taken from the clock at a flop of the design, so that port paths
 see the clock tree's insertion delay at both ends as on the chip. Fifteen
 designs have been laid out with this SDC and meet every criterion, of which
 `qh_sched` and `qh_dma` were laid out before their latest RTL changes (synthesis
-document, section Results). The other
+document, section Results). `qh_mgs` misses hold at BC by 1.8 ps after the
+flow's hold repair, from a flop to the write data of its Q-store macro, and by
+0.2 ps from an input to that macro's address. The other
 units and sub-units have not finished layout, so the block is not yet a
 release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
 design of the plan has its report.
@@ -137,7 +139,8 @@ design of the plan has its report.
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
 | qh_sched | whole | 12,180 | 13,471 of 13,471 | 0 | +81.6 ps | +28.4 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
+| qh_mgs | whole | 25,223 | 26,522 of 26,522 | 0 | +45.1 ps | -1.8 ps (missed) | `make pnr` |
 
-Input hold at BC is met in every design above, with the SDC's 20 ps minimum
-input delay.
+Input hold at BC is met in every design above but `qh_mgs`, with the SDC's
+20 ps minimum input delay.
 
