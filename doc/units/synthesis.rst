@@ -611,8 +611,8 @@ The following were not run or did not finish, and none of them counts as
 passed:
 
 - ``make pnr`` of every design not in the layout table above: the units
-  ``qh_mgs``, ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_control``, ``regs_results``,
-  ``wstore_read``, ``wstore_row``, ``wstore_ram``,
+  ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_control``,
+  ``regs_results``, ``wstore_read``, ``wstore_row``, ``wstore_ram``,
   ``wstore_host``, ``wstore_bank``, ``wstore_stage``, ``acm_rdport``,
   ``acm_ctrl`` and ``mvu_file``.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
