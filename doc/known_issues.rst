@@ -88,34 +88,34 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``
-       and seven sub-units of ``qh_acm`` and ``qh_mvu`` meet every layout
-       criterion with the present config and SDC. ``qh_sched`` was laid out
-       before its window logic gained the enable term in its advance and the
-       registered new-mark outputs, and ``qh_dma`` before its export took a
-       record in the cycle after the last write response, so both must be
-       laid out again. ``qh_mgs`` was laid out once and misses hold at BC
-       by 1.8 ps after repair, from a flop to the write data of its Q-store
-       macro (synthesis document, section Results). Its second attempt would
-       give hold repair a margin of a few picoseconds. The units ``qh_proj``
-       and ``qh_ingest``,
-       the ``qh_regs`` and ``qh_wstore`` sub-units and the other sub-units of
-       ``qh_acm`` and ``qh_mvu`` have not finished layout, so the block is
-       not yet a release. The earlier results of ``qh_regs`` were taken with
-       the port delays from the ideal clock edge and on older RTL, and are
-       superseded. ``wstore_row`` reached detailed routing with the lower
-       utilization of the designs with many ports, and its router was stopped
-       by the kernel's out-of-memory killer at 10.6 GB while simulation
-       builds shared the machine, so it must run with little else beside it.
-       ``wstore_read`` reached detailed routing and was stopped at 4.1 GB to
-       keep memory for two larger layouts. ``mvu_file`` (44,432 cells),
-       ``qh_proj`` and ``qh_ingest`` are past the 40,000-cell line and are
-       planned whole.
+     - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
+       ``regs_control`` and eight sub-units of ``qh_acm`` and ``qh_mvu`` meet
+       every layout criterion with the present config and SDC. ``qh_sched``
+       was laid out before its window logic gained the enable term in its
+       advance and the registered new-mark outputs, and ``qh_dma`` before its
+       export took a record in the cycle after the last write response, so
+       both must be laid out again. ``qh_mgs`` was laid out once and misses
+       hold at BC by 1.8 ps after repair, from a flop to the write data of its
+       Q-store macro (synthesis document, section Results), and its second
+       attempt would give hold repair a margin of a few picoseconds.
+       ``wstore_ram`` stopped in detailed placement in its first attempt,
+       after timing repair had grown it from 12,843 cells to 48,251 and one
+       wire buffer found no site. ``wstore_row`` reached detailed routing and
+       was stopped by the kernel's out-of-memory killer at 10.6 GB while
+       simulation builds shared the machine, so it must run with little else
+       beside it. ``wstore_read`` reached detailed routing once and was
+       stopped at 4.1 GB to keep memory for two larger layouts. ``qh_proj``,
+       ``qh_ingest``, ``mvu_file`` (all three past the 40,000-cell line and
+       planned whole), ``regs_results``, ``acm_ctrl`` and the other
+       ``qh_wstore`` sub-units have not finished layout, so the block is not
+       yet a release. The earlier results of ``qh_regs`` were taken with the
+       port delays from the ideal clock edge and on older RTL, and are
+       superseded.
    * - ``make ci`` run time
-     - ``.ci/run`` from a clean clone took 46 minutes on two cores and 16
-       minutes on eight idle cores, which meets both aims. The two runs were
-       of earlier trees than the present one, which has about 20 more
-       top-level runs.
+     - ``.ci/run`` from a clean clone took 53 minutes on two cores with the
+       present RTL and tests, which meets the aim of under 100. On eight idle cores it
+       took 16 minutes, on a tree with about 20 fewer top-level runs, and has
+       not been measured again.
    * - ``make synth`` run time
      - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
        the units kept as modules, and 83 minutes on the present RTL on a

@@ -436,8 +436,10 @@ qh_mvu_datapath 6,713  8,165  0        0   +190.6   +0.0    +436.8   +0.0    +0.
 qh_bf_acc       8,260  8,715  0        0   +325.0   +29.0   +779.7   +23.8   +23.8         met
 qh_bf_out       9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34.5         met
 qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.0          met
+qh_acm_rdport   12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35.0         met
 qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
+qh_regs_control 15,849 17,518 0        0   +164.7   +6.3    +477.8   +12.6   +12.6         met
 qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs          25,223 26,522 0        0   +45.1    +24.1   +559.4   -1.8    -0.2          missed
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
@@ -456,7 +458,8 @@ laid out before its window logic gained the enable term in its advance and the
 registered new-mark outputs, ``qh_dma`` before its export took a record in the
 cycle after the last write response, and the others on the present RTL. Every
 sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
-``qh_mvu_lane`` 54 minutes and ``qh_sched`` 50 minutes. ``qh_bfp`` took 1.7
+``qh_mvu_lane`` 54 minutes, ``qh_regs_control`` 57 minutes and ``qh_sched`` 50
+minutes. ``qh_bfp`` took 1.7
 hours, ``qh_dma`` 3.6 hours and ``qh_bf_out`` 4.5 hours on a machine loaded by
 three layouts and several simulation builds.
 A hold slack of +0.0 ps belongs to a port-to-port path with no cell, such as
@@ -611,10 +614,11 @@ The following were not run or did not finish, and none of them counts as
 passed:
 
 - ``make pnr`` of every design not in the layout table above: the units
-  ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_control``,
-  ``regs_results``, ``wstore_read``, ``wstore_row``, ``wstore_ram``,
-  ``wstore_host``, ``wstore_bank``, ``wstore_stage``, ``acm_rdport``,
-  ``acm_ctrl`` and ``mvu_file``.
+  ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_results``,
+  ``wstore_read``, ``wstore_row``, ``wstore_ram``, ``wstore_host``,
+  ``wstore_bank``, ``wstore_stage``, ``acm_ctrl`` and ``mvu_file``.
+  ``wstore_ram`` stopped in detailed placement: timing repair grew it from
+  12,843 cells to 48,251, and one of its wire buffers found no site.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
   but 1. No gate-level run has simulated delays, and the Verilator run has
   not used the platform's Verilog models of the combinational cells.

@@ -94,11 +94,11 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (30 minutes on a loaded machine) | `make gate-test` |
 | synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (8 minutes) | `make gate-reset` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 (3,361,664 with the eigenvalue arrays of qh_regs counted whole, as before they were split into two banks) | `make storage` |
-| line and branch coverage of the RTL | 90% | 98.4% and 96.4% | `make coverage` |
-| cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.6% and 96.5% | `make ci` (its coverage stage, the same runs as `make coverage`) |
+| cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make ci` (its coverage stage) |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make ci` (its `mutants-ci` stage, which runs all 30 rows) |
-| `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 46 minutes (45 min 40 s), 90 minutes of CPU, with the other six cores running layout and builds | `.ci/run` |
-| `make ci` from a clean clone with an empty HOME, eight idle cores | about 30 minutes | 16 minutes (15 min 49 s), 117 minutes of CPU | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 53 minutes (53 min 6 s), 106 minutes of CPU, on the present RTL and tests with the other six cores running layout | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, eight idle cores | about 30 minutes | 16 minutes (15 min 49 s), 117 minutes of CPU, on a tree with about 20 fewer top-level runs | `.ci/run` |
 
 Suppression is measured for every beam and every interferer on its own, from
 the committed bank read back over the memory window, and each figure in
@@ -112,8 +112,8 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
 and its reasons are in the synthesis document, section Layout). The port
 delays are taken from the clock at a flop of the design, so that port paths
-see the clock tree's insertion delay at both ends as on the chip. Fifteen
-designs have been laid out with this SDC and meet every criterion, of which
+see the clock tree's insertion delay at both ends as on the chip. Eighteen
+designs have been laid out with this SDC, and seventeen meet every criterion, of which
 `qh_sched` and `qh_dma` were laid out before their latest RTL changes (synthesis
 document, section Results). `qh_mgs` misses hold at BC by 1.8 ps after the
 flow's hold repair, from a flop to the write data of its Q-store macro, and by
@@ -136,8 +136,10 @@ design of the plan has its report.
 | qh_bf_acc | sub-unit of qh_bf | 8,260 | 8,715 of 8,715 | 0 | +325.0 ps | +23.8 ps | `make pnr` |
 | qh_bf_out | sub-unit of qh_bf | 9,209 | 11,052 of 11,052 | 0 | +104.2 ps | +5.4 ps | `make pnr` |
 | qh_dma | whole | 10,394 | 12,651 of 12,651 | 0 | +97.3 ps | +0.0 ps | `make pnr` |
+| qh_acm_rdport | sub-unit of qh_acm | 12,593 | 16,175 of 16,175 | 0 | +364.0 ps | +35.0 ps | `make pnr` |
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
 | qh_sched | whole | 12,180 | 13,471 of 13,471 | 0 | +81.6 ps | +28.4 ps | `make pnr` |
+| qh_regs_control | sub-unit of qh_regs | 15,849 | 17,518 of 17,518 | 0 | +164.7 ps | +12.6 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
 | qh_mgs | whole | 25,223 | 26,522 of 26,522 | 0 | +45.1 ps | -1.8 ps (missed) | `make pnr` |
 
