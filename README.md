@@ -108,19 +108,19 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 
 ## Layout results
 
-`make pnr` takes each unit through the stock OpenROAD flow from one config
-and SDC, whole up to about 40,000 cells and as sub-units above that (the plan
-and its reasons are in the synthesis document, section Layout). The port
-delays are taken from the clock at a flop of the design, so that port paths
-see the clock tree's insertion delay at both ends as on the chip. Eighteen
-designs have been laid out with this SDC, and seventeen meet every criterion, of which
-`qh_sched` and `qh_dma` were laid out before their latest RTL changes (synthesis
-document, section Results). `qh_mgs` misses hold at BC by 1.8 ps after the
-flow's hold repair, from a flop to the write data of its Q-store macro, and by
-0.2 ps from an input to that macro's address. The other
-units and sub-units have not finished layout, so the block is not yet a
-release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
-design of the plan has its report.
+`make pnr` takes each unit through the stock OpenROAD flow from one config and
+SDC, whole up to about 40,000 cells and as sub-units above that (the plan and
+its reasons are in the synthesis document, section Layout). The port delays
+are taken from the clock at a flop of the design, so that port paths see the
+clock tree's insertion delay at both ends as on the chip. Eighteen designs
+have been laid out with this SDC, and seventeen meet every criterion, of which
+`qh_sched` and `qh_dma` were laid out before their latest RTL changes
+(synthesis document, section Results). `qh_mgs` misses hold at BC by 1.8 ps
+after the flow's hold repair, from a flop to the write data of its Q-store
+macro, and by 0.2 ps from an input to that macro's address. The other units
+and sub-units have not finished layout, so the block is not yet a release
+(VERSION reads 0.9), and `make -C syn pnr-report` fails until every design of
+the plan has its report.
 
 | design | laid out as | cells | nets routed | router DRC | setup WC | hold BC | make target |
 |---|---|---|---|---|---|---|---|
