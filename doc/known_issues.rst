@@ -89,7 +89,8 @@ Checks not run or not in CI
      - State
    * - ``make pnr``
      - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
-       ``regs_control`` and eight sub-units of ``qh_acm`` and ``qh_mvu`` meet
+       ``regs_control``, ``wstore_read`` and eight sub-units of ``qh_acm``
+       and ``qh_mvu`` meet
        every layout criterion with the present config and SDC. ``qh_sched``
        was laid out before its window logic gained the enable term in its
        advance and the registered new-mark outputs, and ``qh_dma`` before its
@@ -103,8 +104,7 @@ Checks not run or not in CI
        wire buffer found no site. ``wstore_row`` reached detailed routing and
        was stopped by the kernel's out-of-memory killer at 10.6 GB while
        simulation builds shared the machine, so it must run with little else
-       beside it. ``wstore_read`` reached detailed routing once and was
-       stopped at 4.1 GB to keep memory for two larger layouts. ``qh_proj``,
+       beside it. ``qh_proj``,
        ``qh_ingest``, ``mvu_file`` (all three past the 40,000-cell line and
        planned whole), ``regs_results``, ``acm_ctrl`` and the other
        ``qh_wstore`` sub-units have not finished layout, so the block is not

@@ -424,6 +424,7 @@ hold column is the worst hold path at BC that starts at an input port.
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 design          cells  nets   unrouted DRC setup WC hold WC setup BC hold BC input hold BC result
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
+qh_wstore_read  2,832  3,592  0        0   +301.7   +0.0    +494.2   +0.0    +0.0          met
 qh_bf_scale     1,355  1,563  0        0   +345.0   +11.1   +792.8   +16.6   +16.6         met
 qh_mvu_norm     1,510  1,614  0        0   +627.1   +44.3   +938.6   +33.2   +33.2         met
 qh_bf_tree      1,947  2,715  0        0   +509.2   +42.2   +863.4   +31.0   +31.0         met
@@ -470,9 +471,9 @@ A hold slack of +0.0 ps belongs to a port-to-port path with no cell, such as
 The designs laid out before, ``qh_sched`` and ``qh_regs`` on the RTL before
 the statistics export and ``qh_dma`` before its skip output was registered,
 all met every criterion with the port delays taken from the ideal clock
-edge. Those results are superseded by the change below. ``qh_sched`` and
-``qh_dma`` have been laid out again on the present RTL, and the ``qh_regs``
-sub-units have not.
+edge. Those results are superseded by the change below. ``qh_sched``,
+``qh_dma`` and ``regs_control`` have been laid out again, and ``regs_results``
+has not.
 
 ``qh_wstore_read`` stopped in pin placement, because its 3,520 ports need a
 die edge of 338 um and a 40% die of its 2,832 cells offers 112 um. The config
@@ -483,8 +484,10 @@ their port counts of 3,203 to 7,833). Their cells are still placed at the same
 density, so only the wires to the ports grow. ``wstore_row`` has run with it
 and reached detailed routing, where its router was stopped by the kernel's
 out-of-memory killer at 10.6 GB (Known issues, section Checks not run or not
-in CI). The others have not run with it yet. ``wstore_ram`` has 17,440 ports,
-but its 31 macros give it a die large enough.
+in CI). ``wstore_read`` and ``acm_rdport`` have run with it and meet every
+criterion, and ``wstore_host`` and ``wstore_stage`` have not run yet.
+``wstore_ram`` has 17,440 ports, but its 31 macros give it a die large
+enough.
 
 The port delays are taken from the clock at one flop of the design (the
 ``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), because
@@ -615,7 +618,7 @@ passed:
 
 - ``make pnr`` of every design not in the layout table above: the units
   ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_results``,
-  ``wstore_read``, ``wstore_row``, ``wstore_ram``, ``wstore_host``,
+  ``wstore_row``, ``wstore_ram``, ``wstore_host``,
   ``wstore_bank``, ``wstore_stage``, ``acm_ctrl`` and ``mvu_file``.
   ``wstore_ram`` stopped in detailed placement: timing repair grew it from
   12,843 cells to 48,251, and one of its wire buffers found no site.

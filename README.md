@@ -112,8 +112,8 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 SDC, whole up to about 40,000 cells and as sub-units above that (the plan and
 its reasons are in the synthesis document, section Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
-clock tree's insertion delay at both ends as on the chip. Eighteen designs
-have been laid out with this SDC, and seventeen meet every criterion, of which
+clock tree's insertion delay at both ends as on the chip. Nineteen designs
+have been laid out with this SDC, and eighteen meet every criterion, of which
 `qh_sched` and `qh_dma` were laid out before their latest RTL changes
 (synthesis document, section Results). `qh_mgs` misses hold at BC by 1.8 ps
 after the flow's hold repair, from a flop to the write data of its Q-store
@@ -124,6 +124,7 @@ the plan has its report.
 
 | design | laid out as | cells | nets routed | router DRC | setup WC | hold BC | make target |
 |---|---|---|---|---|---|---|---|
+| qh_wstore_read | sub-unit of qh_wstore | 2,832 | 3,592 of 3,592 | 0 | +301.7 ps | +0.0 ps | `make pnr` |
 | qh_bf_scale | sub-unit of qh_bf | 1,355 | 1,563 of 1,563 | 0 | +345.0 ps | +16.6 ps | `make pnr` |
 | qh_mvu_norm | sub-unit of qh_mvu | 1,510 | 1,614 of 1,614 | 0 | +627.1 ps | +33.2 ps | `make pnr` |
 | qh_bf_tree | sub-unit of qh_bf | 1,947 | 2,715 of 2,715 | 0 | +509.2 ps | +31.0 ps | `make pnr` |
