@@ -89,7 +89,8 @@ Every delivered spectrum is matched against the next spectrum ingest accepted.
   the end of a drain and before the drop counter is compared with the check's
   count. It is also settled at a reset. The match that reaches the latest
   expected spectrum is taken, which after a drain is the one that leaves no
-  accepted spectrum undelivered.
+  accepted spectrum undelivered. A test that ends with a flagged spectrum
+  still undecided fails, because the deliveries behind it were not checked.
 * A whole spectrum has 1024 beats, TLAST on the last and no error flag. An aborted
   spectrum has four beats for each channel it completed, and TLAST and the error
   flag on its last beat. An aborted spectrum that completed no channel leaves
