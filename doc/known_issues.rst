@@ -91,11 +91,9 @@ Checks not run or not in CI
      - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
        ``regs_control``, ``wstore_read`` and eight sub-units of ``qh_acm``
        and ``qh_mvu`` meet
-       every layout criterion with the present config and SDC. ``qh_sched``
-       was laid out before its window logic gained the enable term in its
-       advance and the registered new-mark outputs, and ``qh_dma`` before its
-       export took a record in the cycle after the last write response, so
-       both must be laid out again. ``qh_mgs`` was laid out once and misses
+       every layout criterion with the present config and SDC. ``qh_dma``
+       was laid out before its export took a record in the cycle after the
+       last write response, so it must be laid out again. ``qh_mgs`` was laid out once and misses
        hold at BC by 1.8 ps after repair, from a flop to the write data of its
        Q-store macro (synthesis document, section Results), and its second
        attempt would give hold repair a margin of a few picoseconds.

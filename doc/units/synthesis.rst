@@ -439,7 +439,7 @@ qh_bf_out       9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34
 qh_dma          10,394 12,651 0        0   +97.3    +0.0    +548.6   +0.0    +0.0          met
 qh_acm_rdport   12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35.0         met
 qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
-qh_sched        12,180 13,471 0        0   +81.6    +41.6   +380.4   +28.4   +28.4         met
+qh_sched        12,413 13,707 0        0   +64.9    +37.5   +361.6   +26.1   +26.1         met
 qh_regs_control 15,849 17,518 0        0   +164.7   +6.3    +477.8   +12.6   +12.6         met
 qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs          25,223 26,522 0        0   +45.1    +24.1   +559.4   -1.8    -0.2          missed
@@ -454,12 +454,11 @@ met hold after global routing, and the routed parasitics took the last
 picoseconds. A second attempt would give hold repair a margin
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) of a few picoseconds. ``qh_mgs``
 was laid out before the solve learned to drop a warm-start column cut by a
-remap. ``qh_sched`` was
-laid out before its window logic gained the enable term in its advance and the
-registered new-mark outputs, ``qh_dma`` before its export took a record in the
-cycle after the last write response, and the others on the present RTL. Every
+remap. ``qh_dma`` was
+laid out before its export took a record in the cycle after the last write
+response, and the others on the present RTL. Every
 sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
-``qh_mvu_lane`` 54 minutes, ``qh_regs_control`` 57 minutes and ``qh_sched`` 50
+``qh_mvu_lane`` 54 minutes, ``qh_regs_control`` 57 minutes and ``qh_sched`` 32
 minutes. ``qh_bfp`` took 1.7
 hours, ``qh_dma`` 3.6 hours and ``qh_bf_out`` 4.5 hours on a machine loaded by
 three layouts and several simulation builds.
