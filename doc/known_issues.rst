@@ -89,26 +89,24 @@ Checks not run or not in CI
      - State
    * - ``make pnr``
      - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
-       ``regs_control``, ``wstore_read`` and eight sub-units of ``qh_acm``
-       and ``qh_mvu`` meet
-       every layout criterion with the present config and SDC. ``qh_dma``
-       was laid out before its export took a record in the cycle after the
-       last write response, so it must be laid out again. ``qh_mgs`` was laid out once and misses
-       hold at BC by 1.8 ps after repair, from a flop to the write data of its
-       Q-store macro (synthesis document, section Results), and its second
-       attempt would give hold repair a margin of a few picoseconds.
-       ``wstore_ram`` stopped in detailed placement in its first attempt,
-       after timing repair had grown it from 12,843 cells to 48,251 and one
-       wire buffer found no site. ``wstore_row`` reached detailed routing and
-       was stopped by the kernel's out-of-memory killer at 10.6 GB while
-       simulation builds shared the machine, so it must run with little else
-       beside it. ``qh_proj``,
+       ``regs_control``, ``wstore_read`` and nine sub-units of ``qh_acm`` and
+       ``qh_mvu`` meet every layout criterion with the present config and SDC.
+       ``qh_dma`` was laid out before its export took a record in the cycle
+       after the last write response, so it must be laid out again. ``qh_mgs``
+       was laid out once and misses hold at BC by 1.8 ps after repair, from a
+       flop to the write data of its Q-store macro (synthesis document,
+       section Results), and its second attempt would give hold repair a
+       margin of a few picoseconds. ``wstore_ram`` stopped in detailed
+       placement in its first attempt, after timing repair had grown it from
+       12,843 cells to 48,251 and one wire buffer found no site.
+       ``wstore_row`` reached detailed routing and was stopped by the kernel's
+       out-of-memory killer at 10.6 GB while simulation builds shared the
+       machine, so it must run with little else beside it. ``qh_proj``,
        ``qh_ingest``, ``mvu_file`` (all three past the 40,000-cell line and
-       planned whole), ``regs_results``, ``acm_ctrl`` and the other
-       ``qh_wstore`` sub-units have not finished layout, so the block is not
-       yet a release. The earlier results of ``qh_regs`` were taken with the
-       port delays from the ideal clock edge and on older RTL, and are
-       superseded.
+       planned whole), ``regs_results`` and the other ``qh_wstore`` sub-units
+       have not finished layout, so the block is not yet a release. The
+       earlier results of ``qh_regs`` were taken with the port delays from the
+       ideal clock edge and on older RTL, and are superseded.
    * - ``make ci`` run time
      - ``.ci/run`` from a clean clone took 53 minutes on two cores with the
        present RTL and tests, which meets the aim of under 100. On eight idle cores it

@@ -441,6 +441,7 @@ qh_acm_rdport   12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35
 qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched        12,413 13,707 0        0   +64.9    +37.5   +361.6   +26.1   +26.1         met
 qh_regs_control 15,849 17,518 0        0   +164.7   +6.3    +477.8   +12.6   +12.6         met
+qh_acm_ctrl     17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
 qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs          25,223 26,522 0        0   +45.1    +24.1   +559.4   -1.8    -0.2          missed
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
@@ -618,7 +619,7 @@ passed:
 - ``make pnr`` of every design not in the layout table above: the units
   ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_results``,
   ``wstore_row``, ``wstore_ram``, ``wstore_host``,
-  ``wstore_bank``, ``wstore_stage``, ``acm_ctrl`` and ``mvu_file``.
+  ``wstore_bank``, ``wstore_stage`` and ``mvu_file``.
   ``wstore_ram`` stopped in detailed placement: timing repair grew it from
   12,843 cells to 48,251, and one of its wire buffers found no site.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
