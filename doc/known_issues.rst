@@ -96,9 +96,12 @@ Checks not run or not in CI
        was laid out once and misses hold at BC by 1.8 ps after repair, from a
        flop to the write data of its Q-store macro (synthesis document,
        section Results), and its second attempt would give hold repair a
-       margin of a few picoseconds. ``wstore_ram`` stopped in detailed
-       placement in its first attempt, after timing repair had grown it from
-       12,843 cells to 48,251 and one wire buffer found no site.
+       margin of a few picoseconds. ``wstore_bank`` misses setup at WC by 69.5
+       ps in its first attempt, on the combinational path from its ``gen``
+       input to its ``read_projected`` output under the sub-unit's 500 ps port
+       delays (synthesis document, section Results). ``wstore_ram`` stopped in
+       detailed placement in its first attempt, after timing repair had grown
+       it from 12,843 cells to 48,251 and one wire buffer found no site.
        ``wstore_row`` reached detailed routing and was stopped by the kernel's
        out-of-memory killer at 10.6 GB while simulation builds shared the
        machine, so it must run with little else beside it. ``qh_proj``,

@@ -442,11 +442,20 @@ qh_mvu_lane     12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12
 qh_sched        12,413 13,707 0        0   +64.9    +37.5   +361.6   +26.1   +26.1         met
 qh_regs_control 15,849 17,518 0        0   +164.7   +6.3    +477.8   +12.6   +12.6         met
 qh_acm_ctrl     17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
+qh_wstore_bank  16,627 16,680 0        0   -69.5    +52.9   +327.6   +32.8   +32.8         missed
 qh_bfp          23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs          25,223 26,522 0        0   +45.1    +24.1   +559.4   -1.8    -0.2          missed
 =============== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table but ``qh_mgs`` meets every layout criterion.
+Every design in the table but ``qh_mgs`` and ``qh_wstore_bank`` meets every
+layout criterion. ``qh_wstore_bank`` misses setup at WC by 69.5 ps on the
+projected-bank choice, a combinational path of 16 cells from the ``gen`` input
+port through the generation compare and the slot select to the
+``read_projected`` output port. The sub-unit's 500 ps input and output delays
+leave 667 ps for it, where in the full unit the generations come from flops
+and ``read_projected`` goes to ``wstore_read``, so the split takes more of the
+cycle than the chip would. The path must still be shortened or registered,
+and the unit document gives the cycle in which the choice is used.
 ``qh_mgs`` misses hold at BC after the flow's hold repair by 1.8 ps from
 ``u_ctrl.u_cmd.store_wdata[4]`` to the write data of its Q-store macro, whose
 clock arrives 16 ps after the flop's and whose hold time is 50 ps, and by
@@ -618,8 +627,8 @@ passed:
 
 - ``make pnr`` of every design not in the layout table above: the units
   ``qh_proj`` and ``qh_ingest``, and the sub-units ``regs_results``,
-  ``wstore_row``, ``wstore_ram``, ``wstore_host``,
-  ``wstore_bank``, ``wstore_stage`` and ``mvu_file``.
+  ``wstore_row``, ``wstore_ram``, ``wstore_host``, ``wstore_stage`` and
+  ``mvu_file``.
   ``wstore_ram`` stopped in detailed placement: timing repair grew it from
   12,843 cells to 48,251, and one of its wire buffers found no site.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed

@@ -112,14 +112,17 @@ with their reasons. `make ci` runs all nine 4,096-spectrum runs.
 SDC, whole up to about 40,000 cells and as sub-units above that (the plan and
 its reasons are in the synthesis document, section Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
-clock tree's insertion delay at both ends as on the chip. Twenty designs have
-been laid out with this SDC, and nineteen meet every criterion, of which
+clock tree's insertion delay at both ends as on the chip. Twenty-one designs
+have been laid out with this SDC, and nineteen meet every criterion, of which
 `qh_dma` was laid out before its latest RTL change (synthesis document,
 section Results). `qh_mgs` misses hold at BC by 1.8 ps after the flow's hold
 repair, from a flop to the write data of its Q-store macro, and by 0.2 ps from
-an input to that macro's address. The other units and sub-units have not
-finished layout, so the block is not yet a release (VERSION reads 0.9), and
-`make -C syn pnr-report` fails until every design of the plan has its report.
+an input to that macro's address. `wstore_bank` misses setup at WC by 69.5 ps
+on a path from its `gen` input port to its `read_projected` output port, which
+the sub-unit's 500 ps input and output delays leave 667 ps for. The other
+units and sub-units have not finished layout, so the block is not yet a
+release (VERSION reads 0.9), and `make -C syn pnr-report` fails until every
+design of the plan has its report.
 
 | design | laid out as | cells | nets routed | router DRC | setup WC | hold BC | make target |
 |---|---|---|---|---|---|---|---|
@@ -141,6 +144,7 @@ finished layout, so the block is not yet a release (VERSION reads 0.9), and
 | qh_sched | whole | 12,413 | 13,707 of 13,707 | 0 | +64.9 ps | +26.1 ps | `make pnr` |
 | qh_regs_control | sub-unit of qh_regs | 15,849 | 17,518 of 17,518 | 0 | +164.7 ps | +12.6 ps | `make pnr` |
 | qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
+| qh_wstore_bank | sub-unit of qh_wstore | 16,627 | 16,680 of 16,680 | 0 | -69.5 ps (missed) | +32.8 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
 | qh_mgs | whole | 25,223 | 26,522 of 26,522 | 0 | +45.1 ps | -1.8 ps (missed) | `make pnr` |
 
