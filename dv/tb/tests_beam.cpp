@@ -523,27 +523,45 @@ QH_TEST(drop_fill_gap, 2000000) {
   check_output_counters(h);
 }
 
-// copies of one spectrum on both sides of a run of drops, where only the spectra delivered after the
-// flagged copy tell which copy it is
-QH_TEST(drop_identical_spectra, 1000000) {
+static void start_drop_copies(Harness& h) {
   start_ring(h);
   load_channels(h, {0, 5, 100, 255});
   h.source.set_rate(SourceRate::full);
   h.sink.set_always_ready();
+}
+
+// a new spectrum held in the FIFO while copies arrive behind it and are dropped, then released
+static uint64_t drop_copies_behind_held(Harness& h, const Spectrum& copy, unsigned dropped) {
+  h.sink.stall(true);
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
+  require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
+  h.step(200);
+  const uint64_t before = h.sink.spectra();
+  h.sink.stall(false);
+  require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+  return before;
+}
+
+static void expect_dropped(Harness& h, const std::vector<uint64_t>& planned, const std::string& run) {
+  if (h.checker.dropped_spectra == planned) return;
+  std::string seen, want;
+  for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
+  for (uint64_t index : planned) want += " " + num(index);
+  fail(run + ": spectra passed over by the drop flags:" + seen + ", dropped:" + want);
+}
+
+// copies of one spectrum on both sides of a run of drops, where only the spectra delivered after the
+// flagged copy tell which copy it is
+QH_TEST(drop_identical_spectra, 1000000) {
+  start_drop_copies(h);
   std::vector<uint64_t> planned;
 
   // one spectrum held in the FIFO while the first copies arrive, then the other copies and a new spectrum
   auto run = [&](unsigned dropped, unsigned delivered) {
     const Spectrum copy = random_spectrum(h.rng());
     const uint64_t first = h.model.spectrum_index();
-    h.sink.stall(true);
-    h.source.push_spectrum(random_spectrum(h.rng()));
-    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
-    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
-    h.step(200);
-    const uint64_t before = h.sink.spectra();
-    h.sink.stall(false);
-    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+    drop_copies_behind_held(h, copy, dropped);
     for (unsigned n = 0; n < delivered; ++n) h.source.push_spectrum(copy);
     h.source.push_spectrum(random_spectrum(h.rng()));
     drain(h);
@@ -555,42 +573,20 @@ QH_TEST(drop_identical_spectra, 1000000) {
   run(3, 3);
   h.log("output checker: " + num(h.checker.matched()) + " spectra bit-exact, " + num(h.checker.dropped()) + " dropped");
 
-  if (h.checker.dropped_spectra != planned) {
-    std::string seen;
-    for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
-    fail("spectra passed over by the drop flags:" + seen);
-  }
+  expect_dropped(h, planned, "drop_identical_spectra");
   check_output_counters(h);
-}
-
-void expect_dropped(Harness& h, const std::vector<uint64_t>& planned, const std::string& run) {
-  if (h.checker.dropped_spectra == planned) return;
-  std::string seen, want;
-  for (uint64_t index : h.checker.dropped_spectra) seen += " " + num(index);
-  for (uint64_t index : planned) want += " " + num(index);
-  fail(run + ": spectra passed over by the drop flags:" + seen + ", dropped:" + want);
 }
 
 // the flagged copy is the last spectrum delivered, so only the end of the output tells which copy it is
 QH_TEST(drop_identical_last, 1000000) {
-  start_ring(h);
-  load_channels(h, {0, 5, 100, 255});
-  h.source.set_rate(SourceRate::full);
-  h.sink.set_always_ready();
+  start_drop_copies(h);
   std::vector<uint64_t> planned;
 
   // copies dropped behind a held spectrum, then one more copy and nothing after it
   auto run = [&](unsigned dropped, bool drained) {
     const Spectrum copy = random_spectrum(h.rng());
     const uint64_t first = h.model.spectrum_index();
-    h.sink.stall(true);
-    h.source.push_spectrum(random_spectrum(h.rng()));
-    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
-    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
-    h.step(200);
-    const uint64_t before = h.sink.spectra();
-    h.sink.stall(false);
-    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+    const uint64_t before = drop_copies_behind_held(h, copy, dropped);
     h.source.push_spectrum(copy);
     for (unsigned n = 1; n <= dropped; ++n) planned.push_back(first + n);
     const std::string name = "run with " + num(dropped) + " dropped" + (drained ? "" : " and no drain");
@@ -612,10 +608,7 @@ QH_TEST(drop_identical_last, 1000000) {
 
 // a later drop flag follows a flagged copy that waited in the FIFO while a spectrum behind it was dropped
 QH_TEST(drop_identical_reflag, 1000000) {
-  start_ring(h);
-  load_channels(h, {0, 5, 100, 255});
-  h.source.set_rate(SourceRate::full);
-  h.sink.set_always_ready();
+  start_drop_copies(h);
   std::vector<uint64_t> planned;
 
   // copies dropped behind a held spectrum, one copy held in turn with a spectrum dropped behind it,
@@ -623,14 +616,7 @@ QH_TEST(drop_identical_reflag, 1000000) {
   auto run = [&](unsigned dropped, bool copy_last) {
     const Spectrum copy = random_spectrum(h.rng());
     const uint64_t first = h.model.spectrum_index();
-    h.sink.stall(true);
-    h.source.push_spectrum(random_spectrum(h.rng()));
-    for (unsigned n = 0; n < dropped; ++n) h.source.push_spectrum(copy);
-    require(h.wait([&] { return h.source.queued() == 0; }, 20000), "input not taken");
-    h.step(200);
-    uint64_t before = h.sink.spectra();
-    h.sink.stall(false);
-    require(h.wait([&] { return h.sink.spectra() == before + 1; }, 10000), "held spectrum not delivered");
+    uint64_t before = drop_copies_behind_held(h, copy, dropped);
 
     h.sink.stall(true);
     h.source.push_spectrum(copy);
