@@ -535,6 +535,7 @@ hold column is the worst hold path at BC that starts at an input port.
 design              cells  nets   unrouted DRC setup WC hold WC setup BC hold BC input hold BC result
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 qh_wstore_read      2,830  3,589  0        0   +328.7   +0.0    +509.5   +0.0    +0.0          met
+qh_wstore_row       12,380 27,532 0        0   +302.2   +62.6   +670.5   +26.5   +26.5         met
 qh_bf_scale         1,355  1,563  0        0   +345.0   +11.1   +792.8   +16.6   +16.6         met
 qh_mvu_norm         1,510  1,614  0        0   +627.1   +44.3   +938.6   +33.2   +33.2         met
 qh_bf_tree          1,947  2,715  0        0   +509.2   +42.2   +863.4   +31.0   +31.0         met
@@ -714,9 +715,14 @@ of 59 buffers, and the hold repair that follows it inserted 1,574 buffers on
 +362.1 ps. Its global routing was stopped before it finished. ``wstore_host``
 passed floorplan, global placement (32 minutes) and timing repair, and was
 stopped in detailed placement. ``wstore_stage`` has only been synthesized. No
-step of the three took more than 0.72 GB, but none of them has been routed on
-its smaller die, so it is not yet known whether the router now stays below
-the 6 GB that fits beside other layouts.
+step of the three took more than 0.72 GB up to global routing.
+
+``wstore_row`` then went on to detailed routing, where it was stopped once by
+the out-of-memory killer at 5.8 GB with four other layouts beside it. Its
+restart of detailed routing, beside one other layout, took 25 minutes on four
+threads with a peak of 9.1 GB, and the design meets every
+criterion with +302.2 ps of setup slack at WC and +26.5 ps of hold at BC.
+The table gives that run.
 
 ``wstore_ram`` stopped in detailed placement on its first attempt, when one
 buffer that the timing repair had put on a port net found no site. Nearly
@@ -939,11 +945,9 @@ Not run
 The following were not run or did not finish, and none of them counts as
 passed:
 
-- ``make pnr`` to the end of ``wstore_row``, ``wstore_ram``,
-  ``wstore_host`` and ``wstore_stage``. ``wstore_ram`` passes placement
-  with the present config and has not been routed. ``wstore_row`` reached
-  detailed routing on its one-track pin die and was stopped there by the
-  out-of-memory killer, and ``wstore_host`` passes global placement.
+- ``make pnr`` to the end of ``wstore_ram``, ``wstore_host`` and
+  ``wstore_stage``. ``wstore_ram`` passes placement with the present config
+  and has not been routed, and ``wstore_host`` passes global placement.
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with
