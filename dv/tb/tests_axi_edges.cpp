@@ -706,3 +706,113 @@ QH_TEST(ring_settings_edges, 1500000) {
   h.measure("ring_settings_loads", double(landed), num(expected), landed == expected);
   findings.finish(h, "ring_settings_edges");
 }
+
+// addresses across a 4 GB line
+
+// A ring of 8 whose entries 4 to 7 lie above a 4 GB line, harness sets on another line with entry 1
+// across it, and sets placed by hand at both ends of the address space and on each side of further
+// lines. A carry lost from bit 31 to bit 32 sends a read below the line, which no set occupies.
+QH_TEST(ring_4gb_line, 1500000) {
+  constexpr unsigned kSize = 8, kRounds = 3, kHarnessLoads = 8;
+  Findings findings;
+
+  std::vector<uint64_t> lines(0xfe);
+  for (uint64_t n = 0; n < lines.size(); ++n) lines[n] = (n + 1) << 32;
+  std::shuffle(lines.begin(), lines.end(), h.rng());
+  const uint64_t ring_base = lines[0] - 4 * kDescriptorBytes;
+  const uint64_t data_base = lines[1] - 12288;
+  const std::vector<uint64_t> placed = {
+      (uint64_t(1) << 40) - kWeightSetBytes,   // ends on the top of the address space
+      0,                                       // the bottom of the address space
+      lines[2] - 8,                            // one beat below the line
+      lines[3] - kWeightSetBytes,              // ends on the line
+      lines[4] - kWeightSetBytes + 8,          // the shift word alone above the line
+      lines[5] + 0x3000 - 8,                   // one beat below a 4 KB line
+      lines[5] + 0x5000,                       // on a 4 KB line
+  };
+  h.log("ring at " + hex(ring_base) + ", harness sets from " + hex(data_base));
+
+  // every read on the ring or on a set, and no exclusive access
+  std::vector<std::pair<uint64_t, uint64_t>> sets = {{data_base, data_base + kSize * 8192}};
+  for (uint64_t address : placed) sets.push_back({address, address + kWeightSetBytes});
+  std::map<uint64_t, unsigned> line_starts;
+  h.memory.on_read = [&](unsigned, uint64_t address, unsigned beats) {
+    const uint64_t end = address + 8 * beats;
+    bool inside = address >= ring_base && end <= ring_base + kSize * kDescriptorBytes;
+    for (const auto& [start, stop] : sets) inside = inside || (address >= start && end <= stop);
+    findings.check(inside, "m_axi read of " + num(beats) + " beats at " + hex(address) + " outside the ring and the sets");
+    if (address % (uint64_t(1) << 32) == 0) ++line_starts[address];
+  };
+  ScopedMonitor lock_watch(h, [&](Harness& harness) {
+    const Vqh_top& top = harness.top();
+    findings.check(!(top.m_axi_arvalid && top.m_axi_arlock), "ARLOCK set at cycle " + num(harness.cycle()));
+    findings.check(!(top.m_axi_awvalid && top.m_axi_awlock), "AWLOCK set at cycle " + num(harness.cycle()));
+  });
+
+  h.ring.setup(ring_base, kSize, data_base);
+  h.ring.enable(true);
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_RING_ERROR_MASK);
+  h.source.set_rate(SourceRate::nominal_random);
+  feed_random(h);
+  h.step(2000);
+
+  std::map<unsigned, WeightSet> newest;
+  unsigned loads = 0;
+  auto pick_channel = [&] { return h.rng()() % 3 == 0 ? 77u : unsigned(h.rng()() % kChannels); };
+  auto placed_load = [&](uint64_t address) {
+    while ((h.ring.tail() + 1) % kSize == h.ring.head()) h.step(64);
+    const unsigned channel = pick_channel();
+    const WeightSet weights = random_weight_set(h.rng());
+    const std::vector<uint8_t> bytes = weights.to_host();
+    h.memory.write(address, bytes.data(), bytes.size());
+    const auto entry = Descriptor{address, channel}.to_host();
+    h.memory.write(h.ring.descriptor_address(h.ring.tail()), entry.data(), entry.size());
+    h.ring.move_tail((h.ring.tail() + 1) % kSize);
+    newest[channel] = weights;
+  };
+
+  for (unsigned round = 0; round < kRounds; ++round) {
+    for (unsigned n = 0; n < kHarnessLoads; ++n) {
+      const unsigned channel = pick_channel();
+      const WeightSet weights = random_weight_set(h.rng());
+      h.ring.load(channel, weights);
+      newest[channel] = weights;
+      ++loads;
+      if (n < placed.size()) {
+        placed_load(placed[n]);
+        ++loads;
+      }
+      h.step(h.rng()() % 400);
+      h.ring.head();
+    }
+    // a placed set is written again only after its entry has been read
+    if (!h.ring.wait_drained(200000)) fail("ring did not drain in round " + num(round));
+  }
+
+  findings.check(poll_until(h, [&] { return !(h.axil.read(QH_RING_STATUS) & QH_RING_STATUS_BUSY_MASK); }, 20000),
+                 "RING_STATUS.BUSY still high with RING_HEAD at RING_TAIL");
+  expect_read(h, findings, QH_RING_STATUS, 0, "RING_STATUS");
+  expect_read(h, findings, QH_CNT_WEIGHT_GROUPS, loads, "CNT_WEIGHT_GROUPS");
+  expect_read(h, findings, QH_CNT_RING_ERRORS, 0, "CNT_RING_ERRORS");
+  findings.check(!h.irq.level(), "irq high with RING_ERROR enabled");
+  for (const auto& [channel, weights] : newest) {
+    const WindowSet seen = read_window(h, channel);
+    findings.check(seen == window_of(weights),
+                   "channel " + num(channel) + " off its newest set, " + window_difference(seen, window_of(weights)));
+  }
+
+  // the bursts split on the lines that sets cross, where ring entry 1 carries a harness set once
+  for (uint64_t line : {lines[2], lines[4]})
+    findings.check(line_starts[line] >= kRounds, num(line_starts[line]) + " read bursts start on the line " + hex(line));
+  for (uint64_t line : {lines[0], lines[1]})
+    findings.check(line_starts[line] > 0, "no read burst starts on the line " + hex(line));
+  h.log(num(loads) + " loads through a ring of " + num(kSize) + ", " + num(newest.size()) + " channels");
+
+  h.step(2 * kBeatsPerSpectrum);
+  finish_random(h);
+  h.memory.on_read = nullptr;
+  lock_watch.stop();
+  h.measure("ring_4gb_loads", double(loads), num(kRounds * (kHarnessLoads + placed.size())),
+            loads == kRounds * (kHarnessLoads + placed.size()));
+  findings.finish(h, "ring_4gb_line");
+}

@@ -550,3 +550,55 @@ QH_TEST(export_base_alignment, 350000) {
   if (summary.complete != 2 || watch.count(kCovariance) != 2)
     fail(num(summary.complete) + " covariance records matched, " + num(watch.count(kCovariance)) + " placed, expected 2");
 }
+
+// Covariance records of slots 0 to 3 from an EXPORT_BASE one to three records below a 4 GB line, so that
+// the later slots' records lie above it, and statistics records in the last 4 KB of the address space.
+QH_TEST(export_base_4gb_line, 400000) {
+  const uint64_t line = (1 + h.rng()() % 0xfe) << 32;
+  const unsigned below = 1 + unsigned(h.rng()() % 3);
+  const uint64_t export_base = line - below * qh_model::kRecordStride;
+  const uint64_t stats_base = kAddressTop - 4096;
+  h.log("EXPORT_BASE " + hex(export_base) + " with " + num(below) + " records below the line " + hex(line) +
+        ", STATS_BASE " + hex(stats_base));
+
+  CovBench bench(h);
+  StatsBench stats(h, bench, stats_base);
+  cov_setup(bench, 97, 4);
+  stats.program_base();
+  bench.export_setup(export_base, 0xf, 1);
+  bench.enable(true);
+  PlacementWatch watch(h, {{&kCovariance, export_base}, {&kStatistics, stats_base}});
+  std::vector<std::pair<unsigned, uint64_t>> headers;
+  unsigned locked = 0;
+  ScopedMonitor header_watch(h, [&](Harness& harness) {
+    const Vqh_top& top = harness.top();
+    locked += (top.m_axi_awvalid && top.m_axi_awlock) || (top.m_axi_arvalid && top.m_axi_arlock);
+    if (top.m_axi_awvalid && top.m_axi_awready && top.m_axi_awaddr >= export_base &&
+        top.m_axi_awaddr < export_base + 4 * qh_model::kRecordStride &&
+        (top.m_axi_awaddr - export_base) % qh_model::kRecordStride == 0)
+      headers.push_back({unsigned((top.m_axi_awaddr - export_base) / qh_model::kRecordStride), top.m_axi_awaddr});
+  });
+
+  cut_spectra(bench, 1024, 1, [](uint64_t spectrum) { return spectrum < 48 || spectrum >= 1016; });
+  bench.start(SourceRate::full, 1024 + 3 * 32 + 4);
+  if (!bench.wait_boundaries(4, 20000)) fail("stream did not start");
+  h.step(300);
+  stats.write_period(3);
+  if (!bench.wait_boundaries(40, 100000)) fail("stream stalled");
+  h.step(300);
+  stats.write_period(0);
+  bench.finish(6000);
+  watch.finish_checks();
+  header_watch.stop();
+
+  const StatsCheck checked = stats.check(false);
+  const RecordSummary summary = bench.check_records(true);
+  cov_counters(bench, summary);
+  for (const auto& [slot, address] : headers) h.log("slot " + num(slot) + " header at " + hex(address));
+  if (locked) fail("AWLOCK or ARLOCK set in " + num(locked) + " cycles of a valid address");
+  if (checked.records < 10 || watch.count(kStatistics) != checked.records)
+    fail(num(checked.records) + " statistics records checked, " + num(watch.count(kStatistics)) + " placed");
+  if (summary.complete != 4 || watch.count(kCovariance) != 4 || headers.size() != 4)
+    fail(num(summary.complete) + " covariance records matched, " + num(watch.count(kCovariance)) + " placed, " +
+         num(headers.size()) + " headers at their slot offsets, expected 4");
+}

@@ -3,7 +3,9 @@
 #include <cstdio>
 #include <cstring>
 #include <numeric>
+#include <optional>
 
+#include "Vqh_top.h"
 #include "harness.h"
 #include "qh_regs.h"
 
@@ -615,6 +617,77 @@ QH_TEST(drop_identical_reflag, 1000000) {
   check_output_counters(h);
 }
 
+// A drop flag owed while the next spectrum is aborted: an abort that completed no channel (by an early sos
+// and by a channel error) must pass the flag on, an aborted spectrum that is delivered must carry it on its
+// first beat, and one that is itself dropped must leave it to the next delivery.
+QH_TEST(drop_flag_across_aborts, 800000) {
+  start_ring(h);
+  load_channels(h, {0, 1, 2, 3, 100});
+  h.source.set_rate(SourceRate::full);
+  unsigned flags = 0, errors = 0;
+  ScopedMonitor flag_watch(h, [&](Harness& harness) {
+    const Vqh_top& top = harness.top();
+    if (!(top.m_axis_tvalid && top.m_axis_tready)) return;
+    flags += top.m_axis_tuser & 1;
+    errors += (top.m_axis_tuser >> 1) & 1;
+  });
+
+  auto settle = [&](uint64_t spectra, const std::string& where) {
+    if (!h.wait([&] { return h.source.queued() == 0 && h.sink.spectra() >= spectra; }, 100000))
+      fail(where + ": " + num(h.sink.spectra()) + " spectra delivered, expected " + num(spectra));
+    h.step(300);
+  };
+  // ready held low over two whole spectra, so the second is dropped, then the first delivered
+  auto drop_second = [&](const std::string& where, const std::vector<InBeat>& also_dropped = {}) {
+    h.sink.stall(true);
+    const uint64_t before = h.sink.spectra();
+    push_spectra(h, 2);
+    h.source.push(also_dropped);
+    settle(before, where);
+    h.sink.stall(false);
+    settle(before + 1, where);
+  };
+  auto sos_then_wrong_channel = [&] {
+    std::vector<InBeat> beats = partial(random_spectrum(h.rng()), 3);
+    beats[2].channel = 5;
+    return beats;
+  };
+
+  drop_second("empty abort by an early sos");
+  uint64_t delivered = h.sink.spectra();
+  h.source.push(partial(random_spectrum(h.rng()), 2));
+  push_spectra(h, 1);
+  settle(delivered + 1, "empty abort by an early sos");
+
+  drop_second("empty abort by a channel error");
+  delivered = h.sink.spectra();
+  h.source.push(sos_then_wrong_channel());
+  push_spectra(h, 1);
+  settle(delivered + 1, "empty abort by a channel error");
+
+  drop_second("aborted spectrum delivered");
+  delivered = h.sink.spectra();
+  h.source.push(partial(random_spectrum(h.rng()), 3 * kBeatsPerChannel));
+  push_spectra(h, 1);
+  settle(delivered + 2, "aborted spectrum delivered");
+
+  drop_second("aborted spectrum dropped", partial(random_spectrum(h.rng()), 3 * kBeatsPerChannel));
+  delivered = h.sink.spectra();
+  push_spectra(h, 1);
+  settle(delivered + 1, "aborted spectrum dropped");
+
+  push_spectra(h, 1);
+  drain(h);
+  flag_watch.stop();
+  h.log("drop flags " + num(flags) + ", error flags " + num(errors) + ", dropped " + num(h.checker.dropped()) +
+        " (" + num(h.checker.dropped_aborted()) + " aborted), empty aborts " + num(h.checker.empty_aborts()));
+  check_output_counters(h);
+  check_frame_counters(h);
+  if (flags != 4) fail(num(flags) + " drop flags, expected one after each of the 4 runs");
+  if (errors != 1) fail(num(errors) + " error flags, expected 1 (the aborted spectrum delivered)");
+  if (h.checker.dropped() != 5) fail(num(h.checker.dropped()) + " spectra dropped by the output check, expected 5");
+}
+
 // weight loads under traffic: per channel all old or all new weights and shift in a spectrum
 QH_TEST(weight_load_traffic, 6000000) {
   // ring and weight sets above 4 GB, to use all 40 address bits
@@ -843,6 +916,61 @@ QH_TEST(slot_duplicate_reject, 1000000) {
   h.axil.write(QH_TABLE_READ_SELECT, 10);
   require(!(h.axil.read(QH_TABLE_READ) & QH_TABLE_READ_MAP_MASK), "channel 10 still active");
   h.measure("duplicate_slot_rejects", 1, "1", true);
+}
+
+// TABLE_WRITE with MAP clear takes no slot, so a SLOT field naming a slot in use neither rejects the unmap
+// nor touches that slot, and the table holds channel 255 on slot 31
+QH_TEST(slot_unmap_ignores_slot, 400000) {
+  Findings findings;
+  auto entry_of = [&](unsigned channel, bool shadow) {
+    h.axil.write(QH_TABLE_READ_SELECT, channel | (shadow ? QH_TABLE_READ_SELECT_SHADOW_MASK : 0));
+    return h.axil.read(QH_TABLE_READ);
+  };
+  auto expect_entry = [&](unsigned channel, bool shadow, std::optional<unsigned> slot, const std::string& when) {
+    const uint32_t want = slot ? (*slot << QH_TABLE_READ_SLOT_SHIFT) | QH_TABLE_READ_MAP_MASK : 0;
+    const uint32_t seen = entry_of(channel, shadow);
+    findings.check(seen == want, when + ": " + (shadow ? "shadow" : "active") + " entry of channel " + num(channel) +
+                                     " reads " + hex(seen) + ", expected " + hex(want));
+  };
+  auto write_entry = [&](uint32_t value, const std::string& what) {
+    const AxiResp resp = h.axil.write_resp(QH_TABLE_WRITE, value);
+    findings.check(resp == AxiResp::okay, what + " answered resp " + num(unsigned(resp)));
+    const uint32_t status = h.axil.read(QH_TABLE_STATUS);
+    findings.check(!(status & QH_TABLE_STATUS_REJECT_MASK), what + " set TABLE_STATUS.REJECT");
+  };
+  auto unmap_naming = [](unsigned channel, unsigned slot) { return channel | (slot << QH_TABLE_WRITE_SLOT_SHIFT); };
+
+  write_entry(map_entry(10, 3), "channel 10 on slot 3");
+  write_entry(map_entry(20, 4), "channel 20 on slot 4");
+  write_entry(map_entry(255, 31), "channel 255 on slot 31");
+  write_entry(map_entry(0, 0), "channel 0 on slot 0");
+  write_entry(unmap_naming(10, 4), "unmap of channel 10 naming slot 4");
+  write_entry(unmap_naming(40, 31), "unmap of channel 40, never mapped, naming slot 31");
+  expect_entry(10, true, std::nullopt, "after the unmaps");
+  expect_entry(20, true, 4, "after the unmaps");
+  expect_entry(255, true, 31, "after the unmaps");
+  expect_entry(40, true, std::nullopt, "after the unmaps");
+  write_entry(map_entry(30, 3), "channel 30 on slot 3, freed by the unmap");
+  expect_entry(30, true, 3, "shadow");
+
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  drain(h);
+  expect_read(h, findings, QH_TABLE_STATUS, 0, "TABLE_STATUS after the commit");
+  const std::vector<std::pair<unsigned, std::optional<unsigned>>> active = {
+      {0, 0}, {10, std::nullopt}, {20, 4}, {30, 3}, {40, std::nullopt}, {255, 31}};
+  for (const auto& [channel, slot] : active) expect_entry(channel, false, slot, "after the commit");
+  for (const auto& [channel, slot] : active) {
+    if (!slot) continue;
+    const uint32_t status = h.axil.read(QH_SLOT_STATUS(*slot));
+    const unsigned seen = (status & QH_SLOT_STATUS_CHANNEL_MASK) >> QH_SLOT_STATUS_CHANNEL_SHIFT;
+    findings.check((status & QH_SLOT_STATUS_MAPPED_MASK) && seen == channel,
+                   "SLOT_STATUS " + num(*slot) + " reads " + hex(status) + ", expected channel " + num(channel));
+  }
+  for (unsigned slot : {1u, 2u, 5u, 30u})
+    findings.check(!(h.axil.read(QH_SLOT_STATUS(slot)) & QH_SLOT_STATUS_MAPPED_MASK),
+                   "slot " + num(slot) + " mapped after the commit");
+  findings.finish(h, "slot_unmap_ignores_slot");
 }
 
 // reset in the middle of traffic on every port, then an access on every port in the first cycle

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -725,4 +726,124 @@ QH_TEST(cov_overrun_own_slot, 900000) {
   if (bench.model.failure_count(0) != 0 || bench.model.failure_count(1) != 2)
     fail("model: failure counts " + num(bench.model.failure_count(0)) + " and " + num(bench.model.failure_count(1)));
   check_tracked_state(bench, summary);
+}
+
+// register fields at their ends
+
+// CLIP_LIMIT K with windows of exactly K and K + 1 clipped snapshots, the second pair closing while a
+// 255-iteration solve runs, so the clipped rule must still come ahead of the overrun rule. SOLVER_MAX_ITER
+// 0 must act as 1 and 255 must run 255 iterations. A write of 1 to CONTROL.ENABLE while it is set and
+// refused N_INT writes come in mid window and must leave the schedule running. Every counter is then
+// cleared by a write of zero.
+QH_TEST(register_field_ends, 1600000) {
+  constexpr std::array<unsigned, 4> kPlanSlots = {0, 8, 16, 24};
+  constexpr uint64_t kLastClose = 24 * 32 + 1023;
+  // whole spectra after the last close, enough for the 255 iterations and short of slot 0's second close
+  constexpr uint64_t kSolveSpectra = 250;
+  const unsigned limit = 1 + unsigned((h.seed() - 1) * 3 % 5);
+  auto clipped_wanted = [limit](unsigned slot) { return slot % 16 == 0 ? limit : limit + 1; };
+
+  uint32_t exported = 0;
+  for (unsigned slot : kPlanSlots) exported |= 1u << slot;
+
+  // samples within +-100, and a full-scale part on input 5 in the chosen whole spectra of each window
+  std::map<unsigned, std::set<uint64_t>> clipping;
+  for (unsigned slot : kPlanSlots)
+    for (unsigned n = 1; n <= clipped_wanted(slot); ++n) clipping[channel_of(slot)].insert(slot * 32 + 32 * n);
+  CovBench bench(h);
+  bench.track_solver();
+  bench.sample = [clipping, seed = h.seed()](uint64_t spectrum, unsigned channel) {
+    Vector x{};
+    auto planned = clipping.find(channel);
+    if (planned == clipping.end()) return x;
+    for (unsigned i = 0; i < kInputs; ++i) {
+      const uint64_t mix = ((spectrum + 7919 * seed) * 2654435761u) ^ (uint64_t(channel) << 20) ^ (i * 40503u);
+      x[i] = {int(mix % 201) - 100, int((mix >> 9) % 201) - 100};
+    }
+    if (planned->second.count(spectrum)) x[5].re = 127;
+    return x;
+  };
+  bench.clip_limit(limit);
+  bench.stale_limit(0);
+  bench.export_setup(kExportBase, exported, 1);
+  for (unsigned slot : kPlanSlots) bench.map(channel_of(slot), slot);
+  bench.commit_table();
+  bench.enable(true);
+  write_solver(h, 1, 0);
+  log_records(bench);
+  cut_filler(bench, 32, 1, kLastClose, 24);
+  bench.start(SourceRate::nominal_regular, kLastClose + 1 + kSolveSpectra, true);
+
+  // spectrum 608 is whole, with every planned window open
+  if (!bench.wait_boundaries(609, 600000)) fail("stream stalled before spectrum 608");
+  h.step(64);
+  bench.enable(true);
+  for (uint32_t refused : {0u, 992u, 1023u, 1040u, 16416u}) h.axil.write(QH_N_INT, refused, AxiResp::slverr);
+  expect_register(h, QH_N_INT, QH_N_INT_RESET, "N_INT after refused writes");
+
+  // slot 0's one-iteration solve is done by spectrum 1120, and slot 16's solve samples 255
+  if (!bench.wait_boundaries(1121, 600000)) fail("stream stalled before spectrum 1120");
+  h.step(64);
+  const uint32_t first = h.axil.read(QH_SLOT_RESULT(0));
+  if (!(first & QH_SLOT_RESULT_VALID_MASK)) fail("slot 0 has no solve by spectrum 1120");
+  h.axil.write(QH_SOLVER_MAX_ITER, 255);
+
+  // slot 24 closes during slot 16's solve
+  if (!bench.wait_boundaries(kLastClose + 8, 600000)) fail("stream stalled before slot 24's close");
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK))
+    fail("slot 16's solve ended before slot 24's close, so the clipped close did not meet a busy solver");
+  const uint64_t handover = bench.boundary_cycle(16 * 32 + 1024);
+  while (!(h.axil.read(QH_SLOT_RESULT(16)) & QH_SLOT_RESULT_VALID_MASK)) {
+    if (bench.boundaries() + 4 >= kLastClose + 1 + kSolveSpectra)
+      fail("slot 16's 255-iteration solve not done " + num(h.cycle() - handover) + " cycles after its hand-over");
+    h.step(500);
+  }
+  h.log("slot 16's solve done about " + num(h.cycle() - handover) + " cycles after its hand-over");
+  const uint64_t done_at = bench.boundaries();
+  if (!bench.wait_boundaries(done_at + 3, 20000)) fail("stream stalled after slot 16's solve");
+  bench.stop_feeding();
+  bench.finish();
+  const RecordSummary summary = bench.check_records(true);
+  std::string plan;
+  unsigned mapped_closes = 0;
+  for (const qh_model::Close& close : bench.closes) {
+    if (close.channel < 0) continue;
+    ++mapped_closes;
+    const bool solve = close.slot % 16 == 0;
+    const bool reached = close.clipped == clipped_wanted(unsigned(close.slot)) &&
+                         close.outcome == (solve ? qh_model::Outcome::solved : qh_model::Outcome::clipped);
+    if (!reached) plan += " slot " + num(close.slot) + " " + qh_model::outcome_name(close.outcome) + " with " +
+                          num(close.clipped) + " clipped";
+  }
+  if (mapped_closes != kPlanSlots.size() || !plan.empty())
+    fail("model: " + num(mapped_closes) + " closes of mapped slots, the plan was not reached:" + plan);
+  h.log("CLIP_LIMIT " + num(limit) + ", model outcomes" + outcome_line(bench));
+  check_tracked_state(bench, summary);
+
+  auto iterations = [&](unsigned slot) {
+    return (h.axil.read(QH_SLOT_RESULT(slot)) & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT;
+  };
+  const unsigned first_iterations = (first & QH_SLOT_RESULT_ITERATIONS_MASK) >> QH_SLOT_RESULT_ITERATIONS_SHIFT;
+  if (first_iterations != 1) fail("SOLVER_MAX_ITER 0: slot 0 ran " + num(first_iterations) + " iterations, expected 1");
+  if (iterations(0) != 1) fail("slot 0 SLOT_RESULT changed after its solve");
+  if (iterations(16) != 255) fail("SOLVER_MAX_ITER 255: slot 16 ran " + num(iterations(16)) + " iterations");
+  for (unsigned slot : {8u, 24u}) expect_register(h, QH_SLOT_RESULT(slot), 0, "SLOT_RESULT of a clipped slot");
+  expect_register(h, QH_CONTROL, QH_CONTROL_ENABLE_MASK, "CONTROL");
+
+  // a write of zero clears every counter
+  std::vector<uint32_t> counters;
+  for (uint32_t address = QH_CNT_FIRST; address <= QH_CNT_LAST; address += 4) counters.push_back(address);
+  for (unsigned i = 0; i < kInputs; ++i) counters.push_back(QH_CLIP_COUNT(i));
+  std::string cleared, kept;
+  for (uint32_t address : counters) {
+    if (h.axil.read(address) == 0) continue;
+    h.axil.write(address, 0);
+    const uint32_t after = h.axil.read(address);
+    (after == 0 ? cleared : kept) += " " + hex(address) + (after ? "=" + num(after) : "");
+  }
+  h.log("counters cleared by a write of zero:" + cleared);
+  if (!kept.empty()) fail("counters left by a write of zero:" + kept);
+  for (uint32_t address : {QH_CNT_OUTCOME_SOLVED, QH_CNT_OUTCOME_CLIPPED, QH_CNT_SOLVES_DONE, QH_CNT_COMMITS_APPLIED,
+                           QH_CNT_EXPORT_DONE, uint32_t(QH_CLIP_COUNT(5))})
+    if (cleared.find(hex(address)) == std::string::npos) fail("counter " + hex(address) + " was zero before its clear");
 }

@@ -487,6 +487,77 @@ QH_TEST(regs_map, 400000) {
   findings.finish(h, "regs_map");
 }
 
+// Unlisted bits are ignored on write, so the legality checks of N_INT and SOLVER_COLUMNS, the slot field of
+// TABLE_WRITE and the GO bit of TABLE_COMMIT judge the listed fields alone.
+QH_TEST(regs_unlisted_bits_checked, 100000) {
+  Findings findings;
+  constexpr uint32_t kNintJunk = ~QH_N_INT_VALUE_MASK;
+  const std::vector<std::pair<uint32_t, AxiResp>> nint_writes = {
+      {kNintJunk | 2048u, AxiResp::okay}, {kNintJunk | 16384u, AxiResp::okay}, {0x8000u | 1000u, AxiResp::slverr},
+      {0x8000u, AxiResp::slverr}, {0x10000u | 1056u, AxiResp::okay}, {kNintJunk | 16416u, AxiResp::slverr}};
+  uint32_t n_int = QH_N_INT_RESET;
+  for (const auto& [value, resp] : nint_writes) {
+    const AxiResp seen = h.axil.write_resp(QH_N_INT, value);
+    findings.check(seen == resp, "N_INT write of " + hex(value) + " answered resp " + num(unsigned(seen)));
+    if (resp == AxiResp::okay) n_int = value & QH_N_INT_VALUE_MASK;
+    expect_read(h, findings, QH_N_INT, n_int, "N_INT after a write of " + hex(value));
+  }
+  h.axil.write(QH_N_INT, QH_N_INT_RESET);
+
+  const std::vector<std::pair<uint32_t, AxiResp>> column_writes = {
+      {0xfffffff9u, AxiResp::okay}, {0xfffffff8u, AxiResp::slverr}, {0x0000000cu, AxiResp::okay},
+      {0x80000005u, AxiResp::slverr}, {0x00000102u, AxiResp::okay}};
+  uint32_t columns = QH_SOLVER_COLUMNS_RESET;
+  for (const auto& [value, resp] : column_writes) {
+    const AxiResp seen = h.axil.write_resp(QH_SOLVER_COLUMNS, value);
+    findings.check(seen == resp, "SOLVER_COLUMNS write of " + hex(value) + " answered resp " + num(unsigned(seen)));
+    if (resp == AxiResp::okay) columns = value & QH_SOLVER_COLUMNS_VALUE_MASK;
+    expect_read(h, findings, QH_SOLVER_COLUMNS, columns, "SOLVER_COLUMNS after a write of " + hex(value));
+  }
+  h.axil.write(QH_SOLVER_COLUMNS, QH_SOLVER_COLUMNS_RESET);
+
+  // slot 6 with every unlisted bit of TABLE_WRITE set, then a second channel on slot 6
+  constexpr uint32_t kTableJunk = ~(QH_TABLE_WRITE_CHANNEL_MASK | QH_TABLE_WRITE_SLOT_MASK | QH_TABLE_WRITE_MAP_MASK);
+  constexpr uint32_t kSelectJunk = ~(QH_TABLE_READ_SELECT_CHANNEL_MASK | QH_TABLE_READ_SELECT_SHADOW_MASK);
+  auto shadow_entry = [&](unsigned channel) {
+    h.axil.write(QH_TABLE_READ_SELECT, kSelectJunk | channel | QH_TABLE_READ_SELECT_SHADOW_MASK);
+    return h.axil.read(QH_TABLE_READ);
+  };
+  findings.check(h.axil.write_resp(QH_TABLE_WRITE, kTableJunk | map_entry(50, 6)) == AxiResp::okay,
+                 "TABLE_WRITE of channel 50 on slot 6 with unlisted bits not OKAY");
+  findings.check(shadow_entry(50) == (6u | QH_TABLE_READ_MAP_MASK), "channel 50 not on slot 6 in the shadow");
+  expect_read(h, findings, QH_TABLE_STATUS, 0, "TABLE_STATUS after the mapping");
+  h.axil.write(QH_TABLE_WRITE, map_entry(51, 6));
+  expect_read(h, findings, QH_TABLE_STATUS, QH_TABLE_STATUS_REJECT_MASK, "TABLE_STATUS after a second channel on slot 6");
+  findings.check(shadow_entry(51) == 0, "channel 51 mapped next to channel 50 on slot 6");
+  h.axil.write(QH_TABLE_STATUS, QH_TABLE_STATUS_REJECT_MASK);
+  h.axil.write(QH_TABLE_WRITE, kTableJunk | 50u);
+  findings.check(shadow_entry(50) == 0, "channel 50 still mapped after an unmap with unlisted bits");
+
+  // a commit without GO, unlisted bits set, requests nothing
+  findings.check(h.axil.write_resp(QH_TABLE_COMMIT, ~QH_TABLE_COMMIT_GO_MASK) == AxiResp::okay,
+                 "TABLE_COMMIT without GO not OKAY");
+  expect_read(h, findings, QH_TABLE_STATUS, 0, "TABLE_STATUS after a commit without GO");
+  expect_read(h, findings, QH_STATUS, 0, "STATUS after a commit without GO");
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  if (!h.drain(20000)) fail("output did not drain");
+  findings.check(h.axil.write_resp(QH_TABLE_WRITE, kTableJunk | map_entry(52, 6)) == AxiResp::okay,
+                 "TABLE_WRITE of channel 52 on slot 6 not OKAY");
+  findings.check(h.axil.write_resp(QH_TABLE_COMMIT, ~QH_TABLE_COMMIT_GO_MASK) == AxiResp::okay,
+                 "second TABLE_COMMIT without GO not OKAY");
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  if (!h.drain(20000)) fail("output did not drain");
+  h.axil.write(QH_TABLE_READ_SELECT, 52);
+  findings.check(h.axil.read(QH_TABLE_READ) == 0, "channel 52 active after a boundary with no commit");
+  expect_read(h, findings, QH_SLOT_STATUS(6), 0, "SLOT_STATUS 6 after a boundary with no commit");
+  h.axil.write(QH_TABLE_COMMIT, QH_TABLE_COMMIT_GO_MASK);
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  if (!h.drain(20000)) fail("output did not drain");
+  h.axil.write(QH_TABLE_READ_SELECT, 52);
+  findings.check(h.axil.read(QH_TABLE_READ) == (6u | QH_TABLE_READ_MAP_MASK), "channel 52 not active on slot 6 after a commit");
+  findings.finish(h, "regs_unlisted_bits_checked");
+}
+
 namespace {
 
 // input stimulus that raises one event, anchored at cycle A and pushed at A - lead
