@@ -166,6 +166,27 @@ Checks not run or not in CI
        entry, while BUSY is high, and an enable is refused while BUSY is set,
        so the meeting seems out of reach at the ports. This was also found by
        reasoning and has not been probed.
+   * - Interface rules without a test
+     - These rules of the interface document have no test at the top level.
+       No solve with ``SOLVER_TOLERANCE``, ``SOLVER_COLLAPSE`` or
+       ``SOLVER_ALPHA`` at its largest value (0xFFFF) has its result checked.
+       A ring of 65,535 entries is never wrapped, because ``RING_HEAD``
+       reaches the last entry only after 65,534 loads. ``EXPORT_PERIOD`` 255
+       and ``STATS_PERIOD`` 65,535 are never run to a due record, and neither
+       record sequence number is run past 2^16 - 1, nor SPECTRUM past
+       2^32 - 1. The ready rules of the host port (section
+       AXI4-Lite) are checked in every cycle only by the ``regs_edges`` unit
+       testbench on ``qh_regs``.
+   * - Stale rule at its ends
+     - The interface document does not say whether a failure raises another
+       stale event when ``FAIL_COUNT`` is held at 15 with ``STALE_LIMIT`` 15,
+       or when ``STALE_LIMIT`` has been written below the slot's present
+       count. The covariance model assumes that neither does, and no test
+       reaches either case. Nor does it say whether the generation compared
+       at a commit wraps at 256 as ``SLOT_STATUS.GEN`` does. A commit whose
+       slot was remapped a multiple of 256 times during the solve would then
+       be applied, which needs 256 boundaries inside one solve and so only
+       cut spectra can give.
    * - Inputs during reset
      - The testbench drives every valid and ready input low from the first
        cycle with ``rst_n`` low, as AXI4 asks of a reset source. The first

@@ -162,6 +162,9 @@ Tests
    * - drop_identical_reflag
      - copies dropped as in drop_identical_spectra, then one copy held in the FIFO while the spectrum behind it is dropped, and a last spectrum delivered with the drop flag after the held copy: two and three copies with a new last spectrum, and two copies with another copy as the dropped and the last spectrum. The spectra passed over must be exactly the dropped ones. A check that takes the earliest copy at the later drop flag fails the first run
      - dropped spectra, 10
+   * - drop_flag_across_aborts
+     - four runs in which ready is held low over two whole spectra at one beat a cycle, so that the second is dropped and its flag is owed, followed by an abort: an sos and one more beat ended by an early sos, an sos and one more beat ended by a channel error, three channels ended by an early sos and delivered, and three channels dropped behind the whole spectra. The two aborts that completed no channel must leave nothing and pass the flag to the whole spectrum behind them, the delivered abort must carry the drop flag on its first beat and the error flag with TLAST on its last, and the dropped abort must leave the flag to the next delivery. Exactly four drop flags and one error flag appear on ``m_axis``, and the drop, abort and framing counters match the output check
+     - dropped spectra, 5
    * - weight_load_traffic
      - loads of random channels, half on four hot channels, under traffic at 2/3 random duty with 90% ready and 30% stalls on every AXI4 channel, ring and weight sets above 4 GB, per channel atomic weights and shift, each channel ending on its newest set, weight groups counted
      - loads landing under traffic, 100
@@ -183,6 +186,9 @@ Tests
    * - slot_duplicate_reject
      - a second channel on a slot is rejected and flagged without changing the shadow, the flag holds until cleared, a same-channel rewrite and a freed slot pass
      - rejects, 1
+   * - slot_unmap_ignores_slot
+     - ``TABLE_WRITE`` with MAP clear naming a slot that another channel holds, and naming slot 31 for a channel never mapped: both answered OKAY without ``TABLE_STATUS.REJECT``, the other channel kept on its slot, and the freed slot taken by a new channel. Channel 0 on slot 0 and channel 255 on slot 31 in the shadow, and after a commit in the active table and in ``SLOT_STATUS`` (MAPPED and CHANNEL), with the unmapped slots clear
+     -
    * - reset_mid_traffic
      - reset during spectra, weight loads and register reads with stalls on every port, every valid and ready low in reset, a beat and register read and write in the first cycle after reset accepted, weights unloaded, counters clear, ring off, then normal operation
      -
@@ -207,6 +213,9 @@ Tests
    * - ring_settings_edges
      - the ring rules of the interface document, section Descriptor ring and export, with input at 2/3 random duty. A ``RING_SIZE`` of 0 and of 1 is accepted while the ring is disabled and its enable refused, and so is a ``RING_TAIL`` of 8, 9 and 0xFFFF in a ring of 8. While enabled, a tail of the size or more and every write of the base and the size are refused and read back unchanged, and a second enable is accepted. Two queues are frozen by a held read address, from entry 0 to 4 and from 7 to 3 across the end of the ring: a tail on each queued entry is refused, the same tail and an advance to seven queued entries are accepted, and a tail on the head of the full ring is refused. The ring disabled while a set is read keeps BUSY high and refuses an enable until the set has landed past ``RING_HEAD``. A ring of 4 at another base, written while disabled, refuses its enable with the tail at 4 and then loads from its own entries. EXOKAY on a descriptor word and on a middle beat of weight data stops the ring as SLVERR does, with ``RING_HEAD`` on the entry and the channel on its last set, and EXOKAY on a statistics record burst counts one write error and raises ``WRITE_ERROR`` alone. Every read falls on the ring in force or on a set, every set queued lands, and the output is bit-exact
      - loads landed, 19
+   * - ring_4gb_line
+     - a ring of 8 whose entries 4 to 7 lie above a 4 GB line, harness sets on another line with ring entry 1 across it, and sets placed by hand at address 0, ending at the top of the 40-bit space, one beat below a 4 GB line, ending on one, with only the shift word above one, one beat below a 4 KB line and on a 4 KB line. Three rounds of 15 loads under input at 2/3 random duty, so head and tail wrap five times. Every read must fall on the ring or on a set, the bursts must start on the lines the sets cross, ``ARLOCK`` must stay low, every set must land (``RING_STATUS`` clear, ``CNT_WEIGHT_GROUPS`` 45, no ring error) and read back from the windows, and the output is bit-exact
+     - loads landed, 45
    * - ring_tail_behind_head
      - a ring of 8 under input at 2/3 random duty takes seven loads and then three that wrap and give three of the channels newer sets, so that ``RING_HEAD`` and ``RING_TAIL`` stand at 2. ``RING_TAIL`` written back to 7 must be answered OKAY and taken as an advance, so entries 2 to 6 are read again in order with their first descriptors and the three channels go back to their first sets. Then two new entries are queued with their descriptor read held by ``arready``, a tail on one of them is refused, and ``RING_TAIL`` moved from 1 to 5 must add entries 1 to 4 behind them with their present contents. Each time the descriptors read must be exactly the entries queued, with one set read each, ``RING_HEAD`` must end on the tail, ``CNT_WEIGHT_GROUPS`` must count every load and ``CNT_RING_ERRORS``, the error bits of ``IRQ_STATUS``, ``RING_STATUS`` and ``irq`` (with both error bits enabled) must stay clear. The quiescent and shift windows must read the set of the last entry read for every channel, and the output is bit-exact
      - loads landed, 21
@@ -223,7 +232,7 @@ Tests
      - the set read of entry 3 of a ring of 8 is held after its first burst, the ring is disabled, and a later beat of that set answers SLVERR. Once BUSY falls, ``RING_STATUS`` must read ERROR alone, ``RING_HEAD`` must stay on 3, ``IRQ_STATUS.RING_ERROR`` and ``irq`` must be set, ``CNT_RING_ERRORS`` must read 1 and ``CNT_WEIGHT_GROUPS`` must not count the set, the channel must keep its earlier set, and neither the entry behind nor anything else may be read. An enable after ``RING_TAIL`` 0 must clear ERROR and leave ``IRQ_STATUS.RING_ERROR`` set until it is cleared, and two loads must then land. Finally the ring is disabled while the first descriptor address it issues is held by ``arready``. The interface document gives no outcome for that case, so the test requires only that the entry either lands whole with ``RING_HEAD`` past it or leaves no trace, and logs which (it lands with seeds 1 and 2)
      -
 
-The four tests from ring_error_each_beat on are in ``dv/tb/tests_axi_edges.cpp``,
+The five tests from ring_error_each_beat on are in ``dv/tb/tests_axi_edges.cpp``,
 and the five from ring_tail_behind_head on in ``dv/tb/tests_ring_meet.cpp``.
 
 Assumptions
@@ -534,6 +543,9 @@ run neither uncut nor on the coverage build.
    * - cov_overrun_own_slot
      - slots 0 and 1 at stale limit 1 with 47 iterations, tracked solver, at one beat a cycle with every spectrum cut after 24 channels but the window edges of the two slots. Slot 0's solve outlasts its own next close and both closes of slot 1, which are overruns. Slot 0's count reaches the limit and its commit then clears it, while slot 1's count ends at 2 with one stale event. The closes of the unmapped slots ride on the half of slot 0's second close, so one pass carries 30 closes and the exports that find the write side busy are skipped and counted. The same checks as cov_solver_overrun at the end, without the latency bound. About 260,000 cycles
      - short
+   * - register_field_ends
+     - slots 0, 8, 16 and 24 at N_int 1024 with ``CLIP_LIMIT`` K (1 with seed 1, 4 with seed 2), one column and a tracked solver. Slots 0 and 16 take exactly K clipped snapshots and must be solved, slots 8 and 24 take K + 1 and must be clipped, and slot 24 closes while slot 16's solve is still running (``STATUS.SOLVER_BUSY`` read at its close), so the clipped rule must come ahead of the overrun rule. ``SOLVER_MAX_ITER`` 0 must give one iteration in slot 0's ``SLOT_RESULT``, and 255, written between the two solves, 255 iterations in slot 16's. A write of 1 to ``CONTROL.ENABLE`` while it is set and refused ``N_INT`` writes of 0, 992, 1023, 1040 and 16416 come in spectrum 608 and must leave the schedule running. Records, outcomes, counters, ``STATUS``, ``STALE_SLOTS`` and every ``SLOT_STATUS`` word against the model, then every nonzero counter and clip counter cleared by a write of zero. Spectra other than the first and last of each 32-spectrum period are cut after 24 channels up to slot 24's close, and whole from there until slot 16's commit. The 255 iterations took about 306,000 cycles from the hand-over, and the run about 675,000
+     - short
    * - cov_restart_open
      - slots 0 to 3 mapped, stale limit 1, N_INT changed from 1024 to 1056 in spectrum 600 with all four windows open: no short outcome, no stale event and FAIL_COUNT 0 sixteen spectra later, then one whole 1,056-snapshot window per slot, records exact, all counters. Spectra 1 to 575 are cut
      - short
@@ -831,6 +843,8 @@ does not fall) and by no later one.
        raise cheaply (all clip counters, the three framing counters, sent,
        aborted, dropped, weight groups, ring errors) cleared by a full write of
        a random value, and every other counter answered OKAY and left at zero.
+   * - regs_unlisted_bits_checked
+     - Writes whose listed field is legal and whose unlisted bits are set, and the reverse: ``N_INT`` with every unlisted bit set and 2048 or 16384 in the field answered OKAY, with 1000, 0 or 16416 in the field SLVERR, ``SOLVER_COLUMNS`` 0xFFFFFFF9 and 0xC answered OKAY (1 and 4), 0xFFFFFFF8 and 0x80000005 SLVERR, each read back. ``TABLE_WRITE`` and ``TABLE_READ_SELECT`` with every unlisted bit set map channel 50 to slot 6, read it back and unmap it, and a second channel on slot 6 is rejected. ``TABLE_COMMIT`` with every bit but GO set leaves ``PENDING`` and ``STATUS`` clear, and a boundary after it leaves the shadow entry inactive until a commit with GO.
    * - regs_counter_collision
      - The collision sweep above on ``CNT_FRAME_EARLY_SOS`` (an sos of
        channel 0 inside a spectrum), ``CLIP_COUNT`` 0 and 31 (a full-scale part
@@ -1097,6 +1111,9 @@ Where the documents leave a choice, these tests assume the following.
   checked, only its OKAY response.
 * The upper 32 bits of the 64-bit word that carries a weight set's shift word
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
+* Whether an ``N_INT`` or ``SOLVER_COLUMNS`` write is legal is judged on the
+  listed field alone, because unlisted bits are ignored on write
+  (regs_unlisted_bits_checked).
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
 in ``dv/tb/tests_reg_meet.cpp``, and the two window_wait tests are in
@@ -1568,6 +1585,11 @@ build with seeds 1 to 5 and 17, all passing, and every run hit each of
 ``c_read_row_in_s0`` to ``_s3`` once. cov_export_stall, run alone there with
 seed 1 beside it, still hit ``c_read_row_in_s2`` once.
 
+ring_4gb_line, export_base_4gb_line, register_field_ends,
+drop_flag_across_aborts, slot_unmap_ignores_slot and
+regs_unlisted_bits_checked came last and have not been run on the coverage
+build.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 16 56
@@ -1746,6 +1768,8 @@ is accepted and ready is not held low.
      - A statistics record at every boundary for 160 spectra with the same stalls, and ``STATS_BASE`` rewritten to random 4 KB aligned bases at the same points. Placement as in export_base_rewrite, in bursts of 16 beats, and every record against the statistics model.
    * - export_base_alignment
      - ``EXPORT_BASE_LO`` written with bit 12 and random lower bits set and ``STATS_BASE_LO`` with bit 11 and random lower bits set, under random upper halves. Both read back with the low bits clear, the covariance records of slots 0 and 1 and about a dozen statistics records are placed at the aligned bases, and no burst is written anywhere else. The spectra from 48 to 1,015 are cut after channel 0 except the first and the last of each 32-spectrum period, so the run takes about 170,000 cycles instead of 1.1 million with the same checks and cover points reached.
+   * - export_base_4gb_line
+     - ``EXPORT_BASE`` one to three records below a 4 GB line (by seed) with slots 0 to 3 mapped and exported, so that the later records lie above the line, and ``STATS_BASE`` on the last 4 KB of the 40-bit space with a record every third spectrum for a while. Every burst at its place by the rule of export_base_rewrite, each header at ``EXPORT_BASE + s * 8192``, the four covariance records exact and complete, at least ten statistics records against the model, the export counters against the records, and ``AWLOCK`` and ``ARLOCK`` low. Spectra are cut as in export_base_alignment, and the test is in ``dv/tb/tests_base.cpp`` with it.
 
 Mutation testing
 ----------------
