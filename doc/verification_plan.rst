@@ -214,7 +214,7 @@ Tests
      - the ring rules of the interface document, section Descriptor ring and export, with input at 2/3 random duty. A ``RING_SIZE`` of 0 and of 1 is accepted while the ring is disabled and its enable refused, and so is a ``RING_TAIL`` of 8, 9 and 0xFFFF in a ring of 8. While enabled, a tail of the size or more and every write of the base and the size are refused and read back unchanged, and a second enable is accepted. Two queues are frozen by a held read address, from entry 0 to 4 and from 7 to 3 across the end of the ring: a tail on each queued entry is refused, the same tail and an advance to seven queued entries are accepted, and a tail on the head of the full ring is refused. The ring disabled while a set is read keeps BUSY high and refuses an enable until the set has landed past ``RING_HEAD``. A ring of 4 at another base, written while disabled, refuses its enable with the tail at 4 and then loads from its own entries. EXOKAY on a descriptor word and on a middle beat of weight data stops the ring as SLVERR does, with ``RING_HEAD`` on the entry and the channel on its last set, and EXOKAY on a statistics record burst counts one write error and raises ``WRITE_ERROR`` alone. Every read falls on the ring in force or on a set, every set queued lands, and the output is bit-exact
      - loads landed, 19
    * - ring_4gb_line
-     - a ring of 8 whose entries 4 to 7 lie above a 4 GB line, harness sets on another line with ring entry 1 across it, and sets placed by hand at address 0, ending at the top of the 40-bit space, one beat below a 4 GB line, ending on one, with only the shift word above one, one beat below a 4 KB line and on a 4 KB line. Three rounds of 15 loads under input at 2/3 random duty, so head and tail wrap five times. Every read must fall on the ring or on a set, the bursts must start on the lines the sets cross, ``ARLOCK`` must stay low, every set must land (``RING_STATUS`` clear, ``CNT_WEIGHT_GROUPS`` 45, no ring error) and read back from the windows, and the output is bit-exact
+     - a ring of 8 whose entries 4 to 7 lie above a 4 GB line (``RING_BASE_LO`` written with random bits 3:0 set, which must read back clear and move no read), harness sets on another line with ring entry 1 across it, and sets placed by hand at address 0, ending at the top of the 40-bit space, one beat below a 4 GB line, ending on one, with only the shift word above one, one beat below a 4 KB line and on a 4 KB line. Three rounds of 15 loads under input at 2/3 random duty, so head and tail wrap five times. Every read must fall on the ring or on a set, the bursts must start on the lines the sets cross, ``ARLOCK`` must stay low, every set must land (``RING_STATUS`` clear, ``CNT_WEIGHT_GROUPS`` 45, no ring error) and read back from the windows, and the output is bit-exact
      - loads landed, 45
    * - ring_tail_behind_head
      - a ring of 8 under input at 2/3 random duty takes seven loads and then three that wrap and give three of the channels newer sets, so that ``RING_HEAD`` and ``RING_TAIL`` stand at 2. ``RING_TAIL`` written back to 7 must be answered OKAY and taken as an advance, so entries 2 to 6 are read again in order with their first descriptors and the three channels go back to their first sets. Then two new entries are queued with their descriptor read held by ``arready``, a tail on one of them is refused, and ``RING_TAIL`` moved from 1 to 5 must add entries 1 to 4 behind them with their present contents. Each time the descriptors read must be exactly the entries queued, with one set read each, ``RING_HEAD`` must end on the tail, ``CNT_WEIGHT_GROUPS`` must count every load and ``CNT_RING_ERRORS``, the error bits of ``IRQ_STATUS``, ``RING_STATUS`` and ``irq`` (with both error bits enabled) must stay clear. The quiescent and shift windows must read the set of the last entry read for every channel, and the output is bit-exact

@@ -750,6 +750,8 @@ QH_TEST(ring_4gb_line, 1500000) {
   });
 
   h.ring.setup(ring_base, kSize, data_base);
+  h.axil.write(QH_RING_BASE_LO, uint32_t(ring_base) | uint32_t(1 + h.rng()() % 15));
+  expect_read(h, findings, QH_RING_BASE_LO, uint32_t(ring_base), "RING_BASE_LO written with bits 3:0 set");
   h.ring.enable(true);
   h.axil.write(QH_IRQ_ENABLE, QH_IRQ_RING_ERROR_MASK);
   h.source.set_rate(SourceRate::nominal_random);
