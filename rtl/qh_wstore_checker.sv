@@ -24,16 +24,17 @@ module qh_wstore_checker
     input logic  [NumSlots-1:0] revert_pending,
 
     // staging groups
-    input logic     st_wr,
-    input logic     group_req,
-    input logic     busy,
-    input logic     group_pending,
-    input logic     group_start,
-    input logic     group_complete,
-    input logic     group_active,
-    input logic     group_done,
-    input channel_t group_channel,
-    input logic     inside_group_channel,
+    input logic                       st_wr,
+    input logic                       group_req,
+    input logic                       busy,
+    input logic                       group_pending,
+    input logic                       group_start,
+    input logic                       group_complete,
+    input logic                       group_active,
+    input logic                       group_done,
+    input channel_t                   group_channel,
+    input logic                       inside_group_channel,
+    input logic     [NumChannels-1:0] loaded,
 
     // projector port
     input logic         lock_req,
@@ -42,6 +43,7 @@ module qh_wstore_checker
     input logic         unlock,
     input wstore_lock_e lock_state,
     input channel_t     lock_channel,
+    input logic         lock_loaded,
     input logic         q_req,
     input beat_t        q_beat,
     input logic         q_gnt,
@@ -141,6 +143,10 @@ module qh_wstore_checker
   a_lock_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_state != LockIdle |-> !(group_active && group_channel == lock_channel));
+
+  a_lock_loaded_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_state == LockHeld |-> lock_loaded == loaded[lock_channel]);
 
   a_q_req_locked :
   assert property (@(posedge clk) disable iff (!rst_n) q_req |-> lock_state == LockHeld);

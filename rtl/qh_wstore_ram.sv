@@ -64,6 +64,7 @@ module qh_wstore_ram
   logic lock_accept;
   logic lock_read;
   logic lock_gnt;
+  logic lock_loaded;
   logic [BeatsPerChannel-1:0] q_take;
   logic q_rvalid;
   beat_t q_rvalid_beat;
@@ -127,9 +128,18 @@ module qh_wstore_ram
     end
   end
 
+  // no group of the locked channel can run, so its loaded bit holds from lock_read to unlock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_loaded <= 1'b0;
+    end else if (lock_read) begin
+      lock_loaded <= loaded[lock_channel];
+    end
+  end
+
   assign wproj.lock_gnt = rst_n && lock_gnt;
   assign wproj.lock_shift = shift_rdata;
-  assign wproj.lock_loaded = loaded[lock_channel];
+  assign wproj.lock_loaded = lock_loaded;
 
   // arbitration, weight read first
   always_comb begin
