@@ -88,8 +88,10 @@ Checks not run or not in CI
          nets of a quiescent RAM beat. With its arbitration ports also kept
          together, every path into a macro meets setup, and one port-to-port
          path from the ``loaded`` inputs through the 256:1 select to
-         ``wproj.lock_loaded`` misses by an estimated 198.3 ps. It has not
-         been routed, and its best figure is the -77.6 ps estimate.
+         ``wproj.lock_loaded`` misses by an estimated 198.3 ps. That select
+         is now registered inside ``qh_wstore_ram``, so the path ends at a
+         flop, and the layout on this RTL is pending. It has not been
+         routed, and its best figure is the -77.6 ps estimate.
        * ``wstore_row``, ``wstore_host`` and ``wstore_stage`` reached
          detailed routing in their first attempts and were stopped by the
          out-of-memory killer at 10.6, 12.4 and 14.4 GB. Their pins now sit

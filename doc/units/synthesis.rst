@@ -803,14 +803,43 @@ input through the 256:1 select of ``loaded[lock_channel]`` to the
 between the ports. The 256 ``loaded`` inputs are left to the pin placer,
 which put ``loaded[163]`` at x = 559 um and ``wproj.lock_loaded`` at
 x = 359 um on the bottom edge, and the cells of the path lie between
-x = 384 um and x = 587 um and up to y = 181 um. Keeping ``loaded`` and
-``wproj.lock_loaded`` together on one stretch of the edge should shorten
-that path, but this has not been tried. In the full unit ``loaded`` comes
-from flops of ``qh_wstore_stage``. The repair after global placement left
-the estimate as it was, and detailed placement placed 54,945 instances with
-no violation and an estimated setup slack at WC of -198.3 ps, again with one
-failing endpoint, and -11.0 ps of hold. Clock tree synthesis and routing have
-not been run for ``qh_wstore_ram``, so it has no row in the table.
+x = 384 um and x = 587 um and up to y = 181 um. In the full unit ``loaded``
+comes from flops of ``qh_wstore_stage``. The repair after global placement
+left the estimate as it was, and detailed placement placed 54,945 instances
+with no violation and an estimated setup slack at WC of -198.3 ps, again with
+one failing endpoint, and -11.0 ps of hold. Clock tree synthesis and routing
+have not been run for ``qh_wstore_ram``, so it has no row in the table.
+
+That select is now registered. ``qh_wstore_ram`` samples
+``loaded[lock_channel]`` in the cycle of the lock's shift read and drives
+``wproj.lock_loaded`` from that flop, which ``qh_proj`` reads only with
+``lock_gnt`` in the next cycle (weight store document, section Projector).
+The ports of the sub-unit are unchanged. The select now has the period less
+the input delay, the output leaves a flop, and no path joins a ``loaded``
+input to an output port. The sub-unit was synthesized and timed before and
+after the change by the flow steps of ``make synth-unit UNIT=wstore
+PNR_DESIGN=qh_wstore_ram``.
+
+================= ==================================== ====================================
+figure at WC      before                               after
+================= ==================================== ====================================
+cells             12,843                               12,865
+worst setup path  ``wproj.q_req`` to ``host_grant``,   ``s1_valid`` to ``row_take[1]``,
+                  +357.5 ps                            +353.9 ps
+select path       ``loaded[233]`` to                   ``loaded[209]`` to the
+                  ``wproj.lock_loaded``, 7 cells,      ``wproj.lock_loaded`` register,
+                  +371.9 ps                            7 cells, +848.4 ps
+lock_loaded port  the select path                      from the register, +1,067.9 ps
+================= ==================================== ====================================
+
+Both worst setup paths run from an input port to an output port through the
+arbitration, which the change does not touch, and differ only in buffering.
+The timing script lists only the ten worst endpoints, so the select and the
+port were reported with ``report_checks -from [get_ports loaded*]`` and
+``-to [get_ports wproj.lock_loaded]`` on the same netlists. The sub-unit has
+not been laid out on this RTL. ``syn/wstore_ram_pins.tcl`` still keeps
+``wproj.lock_loaded`` on the bottom edge with the arbitration ports. A port
+driven by a flop does not need that, and the list was left as it was.
 
 The port delays are taken from the clock at one flop of the design (the
 ``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), because
@@ -940,10 +969,11 @@ The following were not run or did not finish, and none of them counts as
 passed:
 
 - ``make pnr`` to the end of ``wstore_row``, ``wstore_ram``,
-  ``wstore_host`` and ``wstore_stage``. ``wstore_ram`` passes placement
-  with the present config and has not been routed. ``wstore_row`` reached
-  detailed routing on its one-track pin die and was stopped there by the
-  out-of-memory killer, and ``wstore_host`` passes global placement.
+  ``wstore_host`` and ``wstore_stage``. ``wstore_ram`` passed placement
+  with the present config on the RTL before ``wproj.lock_loaded`` was
+  registered, and has not been laid out since or routed. ``wstore_row``
+  reached detailed routing on its one-track pin die and was stopped there by
+  the out-of-memory killer, and ``wstore_host`` passes global placement.
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with

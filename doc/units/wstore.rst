@@ -186,6 +186,10 @@ A group of the channel that is waiting to start stays back. The shift word is
 then read in the next free shift-table cycle, and ``lock_gnt`` pulses in the
 cycle after that, with ``lock_shift`` and ``lock_loaded`` valid in the same
 cycle. ``lock_gnt`` therefore comes at least two cycles after ``lock_req``.
+``lock_loaded`` is the loaded bit registered in the cycle of the shift read.
+No group of the channel can be active from the cycle the lock is taken until
+it is released, so the bit cannot change in that time and ``lock_loaded``
+equals the loaded bit in the ``lock_gnt`` cycle.
 ``unlock`` is a single-cycle pulse while the lock is held. Groups of the
 channel may start from the cycle after it.
 
@@ -271,8 +275,9 @@ Checker
   not written and ``group_req`` is not raised while ``busy``, and completion is
   followed by ``group_done``,
 * the lock is requested only when not held, is released only when held, is
-  never held on a channel with an active group, and ``lock_req``, ``q_req``
-  and ``p_req`` are held with stable fields until granted,
+  never held on a channel with an active group, ``lock_loaded`` equals the
+  loaded bit of the locked channel while the lock is held, and ``lock_req``,
+  ``q_req`` and ``p_req`` are held with stable fields until granted,
 * ``q_rvalid`` follows ``q_gnt``, a projected write never hits the active bank,
   and neither ``p_req`` nor ``bshift_wr`` targets a slot with a pending commit,
 * a second commit is not requested while one is pending, and a host request
