@@ -167,10 +167,17 @@ Checks not run or not in CI
        so the meeting seems out of reach at the ports. This was also found by
        reasoning and has not been probed.
    * - Inputs during reset
-     - The testbench drives every valid and ready input low from the first
-       cycle with ``rst_n`` low, as AXI4 asks of a reset source. The first
-       reset cycle is also evaluated with live inputs, but without a clock
-       edge, so no test runs a clock edge in reset with a valid input high.
+     - ``reset_live_inputs`` and ``reset_live_mid_traffic`` (seeds 1 and 2)
+       run resets of 1, 2 and 16 cycles with every input live on its clock
+       edges, the second inside an export record, a weight load and a
+       memory-window read. Both pass. Every other test drives the valid and
+       ready inputs low in reset, as AXI4 asks of a reset source. After
+       ``rst_n`` rises, ``m_axi`` is answered by a slave that was reset with
+       the block, as the interface document requires of the interconnect, so
+       no test offers an ``m_axi`` response without a request after reset.
+       The inputs in reset are random per cycle and not swept, the data
+       outputs are not checked in reset because the document gives no value
+       for them, and no gate-level run has live inputs in reset.
 
 Weaknesses
 ----------

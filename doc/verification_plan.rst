@@ -47,7 +47,8 @@ AXI4 memory       sparse byte memory on ``m_axi``. Random stalls on every channe
 irq monitor       level and rising edges of ``irq``.
 reset             holds ``rst_n`` low with all inputs idle, checks that every valid
                   and ready output is low from the second reset cycle on, and records
-                  the readies of the first cycle after reset.
+                  the readies of the first cycle after reset. A test can drive the
+                  inputs itself in reset and see the outputs of every reset cycle.
 weight ring       writes weight sets and descriptors in host memory, advances
                   ``RING_TAIL``, and follows ``RING_HEAD``. A tail moved to any
                   entry queues the entries in between with what host memory
@@ -1150,66 +1151,89 @@ The block has one clock and one reset, so every reset is a whole-block reset.
 The testbench checks every valid and ready output from the second reset cycle
 on in every test. The table names, for each port, the tests that reset the
 block with traffic on that port, that check in the first reset cycle that the
-port takes no transfer, and that make an access on it in the first cycle after
-reset and check the outcome against the interface document (section Reset and
-the port's own section).
+port takes no transfer, that keep the port's inputs live on the clock edges in
+reset, and that make an access on it in the first cycle after reset and check
+the outcome against the interface document (section Reset and the port's own
+section).
 
 .. list-table::
    :header-rows: 1
-   :widths: 13 29 29 29
+   :widths: 12 25 21 21 21
 
    * - port
      - reset in mid-traffic
      - no transfer in the first reset cycle
+     - inputs live in reset
      - access in the first cycle after reset
    * - ``s_axis``
-     - reset_mid_traffic, reset_each_port_first_cycle, reset_stream_backpressure
-     - reset_each_port_first_cycle, reset_stream_backpressure
+     - reset_mid_traffic, reset_each_port_first_cycle, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_each_port_first_cycle, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
      - reset_mid_traffic and reset_each_port_first_cycle (an sos beat),
-       reset_stream_backpressure (a beat inside a spectrum)
+       reset_stream_backpressure (a beat inside a spectrum),
+       reset_live_inputs (both), reset_live_mid_traffic (a beat inside a
+       spectrum)
    * - ``m_axis``
-     - reset_mid_traffic, reset_each_port_first_cycle, reset_stream_backpressure
-     - reset_each_port_first_cycle, reset_stream_backpressure
-     - reset_each_port_first_cycle, reset_stream_backpressure
+     - reset_mid_traffic, reset_each_port_first_cycle, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_each_port_first_cycle, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
+     - reset_each_port_first_cycle, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
    * - ``s_axil`` write
      - reset_each_port_first_cycle, reset_host_port_in_flight
-     - reset_each_port_first_cycle, reset_host_port_in_flight
+     - reset_each_port_first_cycle, reset_host_port_in_flight,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
      - reset_mid_traffic, reset_each_port_first_cycle, stats_reset_mid_record,
-       reset_host_port_in_flight
+       reset_host_port_in_flight, reset_live_inputs, reset_live_mid_traffic
    * - ``s_axil`` read
-     - reset_mid_traffic, reset_each_port_first_cycle, reset_host_port_in_flight
-     - reset_each_port_first_cycle, reset_host_port_in_flight
+     - reset_mid_traffic, reset_each_port_first_cycle, reset_host_port_in_flight,
+       reset_live_mid_traffic
+     - reset_each_port_first_cycle, reset_host_port_in_flight,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
      - reset_mid_traffic, reset_each_port_first_cycle, stats_reset_mid_record,
-       reset_host_port_in_flight
+       reset_host_port_in_flight, reset_live_inputs, reset_live_mid_traffic
    * - ``m_axi`` read (weight loads)
      - reset_mid_traffic, reset_each_port_first_cycle, reset_load_address_held,
        reset_load_descriptor_owed, reset_load_data_owed,
-       reset_load_data_offered
+       reset_load_data_offered, reset_live_mid_traffic
      - reset_each_port_first_cycle, reset_load_address_held,
        reset_load_descriptor_owed, reset_load_data_owed,
-       reset_load_data_offered
+       reset_load_data_offered, reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
      - reset_load_address_held, reset_load_descriptor_owed,
        reset_load_data_owed, reset_load_data_offered
    * - ``m_axi`` write (records)
      - stats_reset_mid_record, reset_export_address_held,
        reset_export_data_part_way, reset_export_data_part_way_2_cycles,
-       reset_export_responses_owed
+       reset_export_responses_owed, reset_live_mid_traffic
      - reset_export_address_held, reset_export_data_part_way,
-       reset_export_data_part_way_2_cycles, reset_export_responses_owed
+       reset_export_data_part_way_2_cycles, reset_export_responses_owed,
+       reset_live_inputs, reset_live_mid_traffic
+     - reset_live_inputs, reset_live_mid_traffic
      - reset_export_address_held, reset_export_data_part_way,
        reset_export_data_part_way_2_cycles, reset_export_responses_owed
    * - ``irq``
-     - irq_low_in_reset, reset_stream_backpressure
+     - irq_low_in_reset, reset_stream_backpressure, reset_live_inputs
      - irq_low_in_reset
-     - reset_mid_traffic, irq_low_in_reset, reset_stream_backpressure
+     - no inputs
+     - reset_mid_traffic, irq_low_in_reset, reset_stream_backpressure,
+       reset_live_inputs, reset_live_mid_traffic
 
-The tests below are in ``dv/tb/tests_reset.cpp``. In each, the first reset
-cycle is evaluated before its clock edge twice, once with the inputs of the
-cycle before, as a source reset by the same ``rst_n`` would still drive them,
-and once with every valid and ready input high. No valid or ready output may
-be high in either. The first cycle after reset is then checked, and each test
-ends with the block working again, with its output bit-exact against the
-model.
+The tests below are in ``dv/tb/tests_reset.cpp``. In those of the first four
+rows, the first reset cycle is evaluated before its clock edge twice, once with
+the inputs of the cycle before, as a source reset by the same ``rst_n`` would
+still drive them, and once with every valid and ready input high. No valid or
+ready output may be high in either. The two tests with live inputs instead
+drive every input themselves in every reset cycle, clock edges included, and
+check the outputs of each. The first cycle after reset is then checked, and
+each test ends with the block working again, with its output bit-exact against
+the model.
 
 .. list-table::
    :header-rows: 1
@@ -1272,6 +1296,48 @@ model.
        the old record range. The schedule is then run again to slot 0's first
        close, and one complete record must be written at the new base, with
        sequence number 0, equal to the covariance model's.
+   * - reset_live_inputs
+     - Resets of 1, 2 and 16 cycles, each inside the second of two spectra
+       at one beat a cycle with a channel error between them, so ``irq`` is
+       high, with channel 3 loaded, output ready at half duty and
+       ``IRQ_ENABLE``, ``CLIP_LIMIT``, ``AW_TIMEOUT`` and ``N_INT`` away from
+       their reset values. In every reset cycle ``s_axis_tvalid`` is high
+       with random data and user bits (sos with channel 0 in half the
+       cycles), the AXI4-Lite AW, W and AR valids are high, each write aimed
+       at one of 13 registers with a value away from its reset value, and
+       ``m_axis_tready``, ``s_axil_bready``, ``s_axil_rready``,
+       ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``,
+       ``m_axi_bvalid`` and ``m_axi_rvalid`` toggle at random with random
+       IDs, responses and data. Every one of them is high in the first reset
+       cycle. Every valid and ready output must be low in every reset cycle,
+       and ``irq`` from the second on. The run after reset is given below.
+   * - reset_live_mid_traffic
+     - Channel 3 loaded and slot 0 exported as in the export tests above.
+       Resets of 1 and 16 cycles with the same live inputs fall while the
+       record is part way through its bursts (write-ready stalls 50%, read
+       data 50%, write responses 30%), a load of channel 9 has taken 3 to 62
+       of its 131 read beats, a quiescent read of channel 3 has been taken
+       and not answered, and the input runs at one beat a cycle. The same run
+       after reset follows, and channel 3's quiescent word must still read as
+       loaded.
+
+After a reset with live inputs, the input offers the rest of a spectrum from
+the first cycle (an sos beat after the reset of one cycle in
+reset_live_inputs), output ready is random at 80% and every ``m_axi`` channel
+stalls at 30%. In the first cycle the input beat, a write of
+``SOLVER_MAX_ITER`` and a read of ``ID`` must be taken with ``m_axis_tvalid``,
+``irq`` and every ``m_axi`` valid low, and both must be answered OKAY 4 cycles
+later. No write offered in reset may have taken effect, so each of the 13
+registers must read its reset value, and ``TABLE_STATUS``, ``STATUS``,
+``RING_HEAD``, ``RING_STATUS`` and both entries of channel 5 must read zero.
+The beats before the first sos must be discarded without an error, two
+spectra must come out bit-exact on unloaded channels, and no read burst may
+be issued with the ring off. A ring at a new base must then read descriptor 0
+first and load channel 9, and two more spectra must match on it. The framing,
+drop, abort, ring error, export, write error, statistics and ACM overrun
+counters and ``IRQ_STATUS`` must read zero, ``CNT_SPECTRA_SENT`` 4 and
+``CNT_WEIGHT_GROUPS`` 1, with no ``m_axi`` write, no flagged output beat and
+``irq`` low throughout.
 
 Where the documents leave a choice, these tests assume the following.
 
@@ -1282,6 +1348,16 @@ Where the documents leave a choice, these tests assume the following.
   outstanding, which AXI4 allows, and no test requires it high.
 * A reset of one cycle is enough, since the interface document gives no
   shortest reset.
+* With live inputs the AXI4-Lite valids stay high from the last reset cycle
+  into the first cycle after it, where the interface document has every port
+  accept a transfer. The ``m_axi`` responses after reset come from a slave
+  reset with the block, because the document asks for the interconnect to be
+  reset with it, so what the block does with a response offered without a
+  request is not tested.
+* ``irq`` is checked from the second reset cycle on, since the document makes
+  it low from the first clock edge with ``rst_n`` low. The data and payload
+  outputs are not checked in reset, because the document gives no value for
+  them.
 
 Statistics records and active bank
 ----------------------------------

@@ -908,7 +908,10 @@ void Harness::tick() {
   // inputs for this cycle
   t.rst_n = !reset_now;
   if (reset_now) {
-    drive_reset_inputs(t);
+    if (reset_drive)
+      reset_drive(*this);
+    else
+      drive_reset_inputs(t);
   } else {
     source.drive(*this);
     sink.drive(*this);
@@ -923,6 +926,7 @@ void Harness::tick() {
 
   // sample before the edge
   if (reset_now) {
+    if (reset_monitor) reset_monitor(*this);
     if (reset_cycles_++ > 0) check_reset_outputs();
   } else {
     if (first_after_reset_) {

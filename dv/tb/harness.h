@@ -457,6 +457,11 @@ class Harness {
   // called every cycle after the ports are sampled, before the clock edge
   std::vector<std::function<void(Harness&)>> monitors;
 
+  // In reset, reset_drive replaces drive_reset_inputs where it is set, and reset_monitor sees the outputs
+  // of every reset cycle before the clock edge.
+  std::function<void(Harness&)> reset_drive;
+  std::function<void(Harness&)> reset_monitor;
+
   // "MEASURED name value target" lines, and a failure if a measured target was missed
   void measure(const std::string& name, double value, const std::string& target, bool met);
   void log(const std::string& text);

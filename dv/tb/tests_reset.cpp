@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <functional>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -620,6 +621,291 @@ void export_case(Harness& h, PortWatch& watch, Findings& findings, const ExportC
   if (!h.drain(100000)) fail(c.name + ": output did not drain");
 }
 
+// live inputs in reset
+
+struct LiveWrite {
+  uint32_t address;
+  uint32_t value;   // offered in reset
+  uint32_t reset_value;
+};
+
+// values that would show in a read after the reset if a write offered in reset were carried out
+const LiveWrite kLiveWrites[] = {
+    {QH_CONTROL, 1, 0},
+    {QH_N_INT, 2048, QH_N_INT_RESET},
+    {QH_CLIP_LIMIT, 5, QH_CLIP_LIMIT_RESET},
+    {QH_STALE_LIMIT, 3, 0},
+    {QH_IRQ_ENABLE, QH_IRQ_ALL_MASK, 0},
+    {QH_SOLVER_COLUMNS, 2, QH_SOLVER_COLUMNS_RESET},
+    {QH_TABLE_WRITE, 0x10705, 0},
+    {QH_TABLE_COMMIT, 1, 0},
+    {QH_RING_TAIL, 4, 0},
+    {QH_RING_CONTROL, 1, 0},
+    {QH_EXPORT_ENABLE, 0xffffffff, 0},
+    {QH_STATS_PERIOD, 3, 0},
+    {QH_AW_TIMEOUT, 77, QH_AW_TIMEOUT_RESET},
+};
+
+// Inputs driven in reset as a neighbour outside the reset would drive them. The request valids stay high,
+// and the other valid and ready inputs are all high in the first reset cycle and toggle at random after it.
+class LiveReset {
+ public:
+  LiveReset(Harness& h, Findings& findings, const std::string& label) : h_(h), findings_(findings), label_(label) {
+    h.reset_drive = [this](Harness& harness) { drive(harness); };
+    h.reset_monitor = [this](Harness& harness) { sample(harness); };
+  }
+  ~LiveReset() {
+    h_.reset_drive = nullptr;
+    h_.reset_monitor = nullptr;
+  }
+  LiveReset(const LiveReset&) = delete;
+  LiveReset& operator=(const LiveReset&) = delete;
+
+  void hold(uint64_t cycles) {
+    h_.reset_asserted(true);
+    h_.step(cycles);
+    h_.reset_asserted(false);
+    h_.log(label_ + ": " + num(cycles) + " reset cycles, sos offered in " + num(sos_) + ", m_axis_tready high in " +
+           num(output_ready_) + ", m_axi_rvalid high in " + num(read_data_) + ", m_axi_bvalid high in " +
+           num(write_response_));
+  }
+
+ private:
+  void drive(Harness& h) {
+    Vqh_top& t = h.top();
+    auto coin = [&] { return cycle_ == 0 || h.rng()() % 2 == 0; };
+
+    for (unsigned w = 0; w < 4; ++w) t.s_axis_tdata[w] = uint32_t(h.rng()());
+    t.s_axis_tuser = h.rng()() % 2 ? 0x100u : unsigned(h.rng()() % 0x200);
+    t.s_axis_tvalid = 1;
+    if (t.s_axis_tuser == 0x100u) ++sos_;
+    t.m_axis_tready = coin();
+    output_ready_ += t.m_axis_tready;
+
+    const LiveWrite& write = kLiveWrites[h.rng()() % std::size(kLiveWrites)];
+    t.s_axil_awvalid = 1;
+    t.s_axil_awaddr = write.address;
+    t.s_axil_awprot = unsigned(h.rng()() % 8);
+    t.s_axil_wvalid = 1;
+    t.s_axil_wdata = write.value;
+    t.s_axil_wstrb = 0xf;
+    t.s_axil_bready = coin();
+    t.s_axil_arvalid = 1;
+    t.s_axil_araddr = kLiveWrites[h.rng()() % std::size(kLiveWrites)].address;
+    t.s_axil_arprot = unsigned(h.rng()() % 8);
+    t.s_axil_rready = coin();
+
+    t.m_axi_awready = coin();
+    t.m_axi_wready = coin();
+    t.m_axi_arready = coin();
+    t.m_axi_bvalid = coin();
+    t.m_axi_bid = unsigned(h.rng()() % 16);
+    t.m_axi_bresp = unsigned(h.rng()() % 4);
+    t.m_axi_rvalid = coin();
+    t.m_axi_rid = unsigned(h.rng()() % 16);
+    t.m_axi_rdata = h.rng()();
+    t.m_axi_rresp = unsigned(h.rng()() % 4);
+    t.m_axi_rlast = h.rng()() % 2;
+    read_data_ += t.m_axi_rvalid;
+    write_response_ += t.m_axi_bvalid;
+  }
+
+  void sample(Harness& h) {
+    Vqh_top& t = h.top();
+    for (const PortLevel& output : handshake_outputs(t))
+      findings_.check(!output.value, label_ + ": " + output.name + " high in reset cycle " + num(cycle_));
+    // irq is a register, so it is low from the first clock edge in reset
+    if (cycle_ > 0) findings_.check(!t.irq, label_ + ": irq high in reset cycle " + num(cycle_));
+    ++cycle_;
+  }
+
+  Harness& h_;
+  Findings& findings_;
+  std::string label_;
+  uint64_t cycle_ = 0;
+  uint64_t sos_ = 0, output_ready_ = 0, read_data_ = 0, write_response_ = 0;
+};
+
+// the run after a reset with live inputs
+// The m_axi slave is taken as reset with the block, as the interface document asks of the interconnect, so it
+// offers no response before a request.
+void after_live_reset(Harness& h, PortWatch& watch, Findings& findings, const std::string& name, bool sos_first) {
+  h.source.set_feeder(nullptr);
+  h.source.flush();
+  h.source.set_rate(SourceRate::full);
+  h.sink.stall(false);
+  h.sink.set_duty(0.8);
+  h.axil.set_response_ready(1.0);
+  h.memory.set_stalls({0.3, 0.3, 0.3, 0.3, 0.3});
+
+  // the rest of a spectrum or an sos from the first cycle, then two whole spectra
+  const std::vector<InBeat> cut = spectrum_beats(random_spectrum(h.rng()));
+  const size_t rest = sos_first ? 0 : 1 + h.rng()() % (cut.size() - 1);
+  if (!sos_first) h.source.push(std::vector<InBeat>(cut.begin() + long(rest), cut.end()));
+  for (unsigned n = 0; n < 2; ++n) h.source.push_spectrum(random_spectrum(h.rng()));
+
+  // the first cycle after reset
+  const uint64_t c0 = h.cycle();
+  const uint64_t aw_at_reset = watch.m_axi_aw_count, w_at_reset = watch.m_axi_w_count;
+  const uint64_t ar_at_reset = watch.m_axi_ar_count;
+  bool beat_taken = false, output_valid = true, irq_first = true;
+  uint64_t irq_cycles = 0, flagged_beats = 0;
+  ScopedMonitor port_watch(h, [&](Harness& harness) {
+    Vqh_top& t = harness.top();
+    if (harness.cycle() == c0) {
+      beat_taken = t.s_axis_tvalid && t.s_axis_tready;
+      output_valid = t.m_axis_tvalid;
+      irq_first = t.irq;
+    }
+    if (t.irq) ++irq_cycles;
+    if (t.m_axis_tvalid && t.m_axis_tready && t.m_axis_tuser) ++flagged_beats;
+  });
+  const uint32_t iterations = 9 + uint32_t(h.rng()() % 200);
+  first_cycle_access(h, watch, findings, name, QH_SOLVER_MAX_ITER, iterations, QH_ID);
+  const uint32_t id = h.axil.last_read_data();
+  findings.check(beat_taken && h.first_cycle_after_reset().s_axis_tready,
+                 name + ": " + (sos_first ? std::string("an sos beat") : "beat " + num(rest)) +
+                     " not taken in the first cycle after reset");
+  findings.check(!output_valid, name + ": m_axis_tvalid high in the first cycle after reset");
+  findings.check(!irq_first, name + ": irq high in the first cycle after reset");
+  findings.check(watch.rvalid == c0 + 4 && h.axil.last_read_resp() == AxiResp::okay && id == QH_ID_VALUE,
+                 name + ": first-cycle ID read answered " + num(watch.rvalid - c0) + " cycles after its address with " +
+                     hex(id) + ", expected 4 cycles and " + hex(QH_ID_VALUE));
+  findings.check(watch.bvalid == c0 + 4 && h.axil.last_write_resp() == AxiResp::okay,
+                 name + ": first-cycle write answered " + num(watch.bvalid - c0) + " cycles after its handshake");
+  expect_read(h, findings, QH_SOLVER_MAX_ITER, iterations, name + ": SOLVER_MAX_ITER written in the first cycle");
+
+  // no write offered in reset was carried out
+  for (const LiveWrite& write : kLiveWrites)
+    if (write.address != QH_TABLE_COMMIT)
+      expect_read(h, findings, write.address, write.reset_value, name + ": register " + hex(write.address));
+  expect_read(h, findings, QH_TABLE_STATUS, 0, name + ": TABLE_STATUS");
+  expect_read(h, findings, QH_STATUS, 0, name + ": STATUS");
+  expect_read(h, findings, QH_RING_HEAD, 0, name + ": RING_HEAD");
+  expect_read(h, findings, QH_RING_STATUS, 0, name + ": RING_STATUS");
+  h.axil.write(QH_TABLE_READ_SELECT, 5);
+  expect_read(h, findings, QH_TABLE_READ, 0, name + ": active entry of channel 5");
+  h.axil.write(QH_TABLE_READ_SELECT, 5 | QH_TABLE_READ_SELECT_SHADOW_MASK);
+  expect_read(h, findings, QH_TABLE_READ, 0, name + ": shadow entry of channel 5");
+  h.axil.write(QH_TABLE_READ_SELECT, 0);
+
+  // beats before the first sos dropped without an error, then two spectra on unloaded channels
+  if (!h.drain(40000)) fail(name + ": output did not drain after the reset");
+  findings.check(h.checker.matched() == 2 && h.checker.dropped() == 0 && h.checker.aborted() == 0,
+                 name + ": " + num(h.checker.matched()) + " spectra matched, " + num(h.checker.dropped()) +
+                     " dropped and " + num(h.checker.aborted()) + " aborted after the reset, expected 2, 0 and 0");
+  findings.check(watch.m_axi_ar_count == ar_at_reset,
+                 name + ": " + num(watch.m_axi_ar_count - ar_at_reset) + " read bursts with the ring off");
+
+  // a load from a new ring, whose first read is descriptor 0, and two spectra on it
+  std::vector<uint64_t> reads;
+  h.memory.on_read = [&reads](unsigned, uint64_t address, unsigned) { reads.push_back(address); };
+  const WeightSet fresh = random_weight_set(h.rng());
+  load_ring(h, kResetRingBaseAfter, kResetWeightBaseAfter, {{9, fresh}});
+  h.memory.on_read = nullptr;
+  findings.check(!reads.empty() && reads.front() == kResetRingBaseAfter,
+                 name + ": first read burst after the reset " +
+                     (reads.empty() ? std::string("missing") : "at " + hex(reads.front())));
+  for (unsigned n = 0; n < 2; ++n) h.source.push_spectrum(random_spectrum(h.rng()));
+  if (!h.drain(40000)) fail(name + ": output did not drain after the load");
+  findings.check(h.checker.matched() == 4 && h.checker.dropped() == 0,
+                 name + ": " + num(h.checker.matched()) + " spectra matched after the load, expected 4");
+  findings.check(h.checker_version(9) > 0, name + ": channel 9 not on its new set");
+
+  // counters from zero, and nothing written to host memory
+  for (uint32_t address : {QH_CNT_FRAME_EARLY_SOS, QH_CNT_FRAME_MISSING_SOS, QH_CNT_FRAME_CHANNEL,
+                           QH_CNT_SPECTRA_DROPPED, QH_CNT_SPECTRA_ABORTED, QH_CNT_RING_ERRORS, QH_CNT_EXPORT_DONE,
+                           QH_CNT_EXPORT_SKIPPED, QH_CNT_WRITE_ERRORS, QH_CNT_STATS_DONE, QH_CNT_ACM_OVERRUN})
+    expect_read(h, findings, address, 0, name + ": counter " + hex(address));
+  expect_read(h, findings, QH_CNT_SPECTRA_SENT, 4, name + ": CNT_SPECTRA_SENT");
+  expect_read(h, findings, QH_CNT_WEIGHT_GROUPS, 1, name + ": CNT_WEIGHT_GROUPS");
+  expect_read(h, findings, QH_IRQ_STATUS, 0, name + ": IRQ_STATUS");
+  findings.check(watch.m_axi_aw_count == aw_at_reset && watch.m_axi_w_count == w_at_reset,
+                 name + ": " + num(watch.m_axi_aw_count - aw_at_reset) + " write addresses and " +
+                     num(watch.m_axi_w_count - w_at_reset) + " write beats on m_axi after the reset");
+  findings.check(flagged_beats == 0, name + ": " + num(flagged_beats) + " output beats with a drop or error flag");
+  findings.check(irq_cycles == 0, name + ": irq high in " + num(irq_cycles) + " cycles after the reset");
+  h.memory.set_stalls({});
+  h.sink.set_always_ready();
+}
+
+// reset inside a spectrum with irq high and the output backed up
+void live_reset_case(Harness& h, PortWatch& watch, Findings& findings, uint64_t hold, bool sos_first) {
+  const std::string name = "reset of " + num(hold) + " cycles with live inputs";
+  h.log(name);
+  load_ring(h, kResetRingBase, kResetWeightBase, {{3, random_weight_set(h.rng())}});
+  h.axil.write(QH_IRQ_ENABLE, QH_IRQ_ALL_MASK);
+  h.axil.write(QH_CLIP_LIMIT, 100);
+  h.axil.write(QH_AW_TIMEOUT, 300);
+  h.axil.write(QH_N_INT, 2048);
+  h.source.set_rate(SourceRate::full);
+  h.sink.set_duty(0.5);
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  InBeat stray = spectrum_beats(random_spectrum(h.rng())).front();
+  stray.channel = 7;
+  h.source.push(stray);
+  h.source.push_spectrum(random_spectrum(h.rng()));
+  h.step(1400 + h.rng()() % 500);
+  findings.check(h.irq.level(), name + ": irq low before the reset, so the framing error was not raised");
+  findings.check(h.source.queued() > 0, name + ": input ended before the reset");
+
+  LiveReset live(h, findings, name);
+  live.hold(hold);
+  after_live_reset(h, watch, findings, name, sos_first);
+}
+
+// reset inside an export record, a weight load and a memory-window read
+void live_traffic_case(Harness& h, PortWatch& watch, Findings& findings, uint64_t hold) {
+  const std::string name = "reset of " + num(hold) + " cycles in traffic with live inputs";
+  h.log(name);
+  h.memory.set_stalls({});
+  h.sink.set_always_ready();
+  const WeightSet kept = random_weight_set(h.rng());
+  load_ring(h, kResetRingBase, kResetWeightBase, {{3, kept}});
+  const unsigned beam = unsigned(h.rng()() % kBeams), input = unsigned(h.rng()() % kInputs);
+  {
+    CovBench bench(h);
+    run_to_first_record(bench, kResetExportBase);
+    bench.on_boundary = [&](uint64_t boundary) {
+      if (boundary == 1023) h.memory.set_stalls({0, 0, 0.5, 0.5, 0.3});
+    };
+    bench.start(SourceRate::full, 1100);
+    if (!bench.wait_boundaries(1025, 2000000)) fail(name + ": stream stalled");
+    const uint64_t target = h.memory.write_bursts() + 2 + h.rng()() % 8;
+    require(h.wait([&] { return h.memory.write_bursts() >= target && h.top().m_axi_wvalid; }, 20000),
+            name + ": record did not reach burst " + num(target));
+
+    // a weight load part way through its set
+    const uint64_t beats = h.memory.read_beats();
+    h.ring.load(9, random_weight_set(h.rng()));
+    const uint64_t loaded_beats = beats + 3 + h.rng()() % 60;
+    require(h.wait([&] { return h.memory.read_beats() >= loaded_beats; }, 20000), name + ": load did not start");
+
+    // a quiescent word read owed, its answer due 6 to 9 cycles after its address
+    const uint64_t start = h.cycle();
+    h.axil.start_read(quiescent_address(3, beam, input));
+    require(h.wait([&] { return watch.ar >= start; }, 50), name + ": window read not taken");
+    h.step(h.rng()() % 4);
+    require(h.axil.read_busy() && !h.top().s_axil_rvalid, name + ": window read answered before the reset");
+    require(h.memory.read_beats() < beats + 2 + 129, name + ": weight set finished before the reset");
+    require(std::none_of(bench.records.begin(), bench.records.end(),
+                         [](const SeenRecord& record) { return record.finished; }),
+            name + ": record finished before the reset");
+    require(h.top().s_axis_tvalid, name + ": no input beat offered at the reset");
+    h.log(name + ": " + num(h.memory.write_bursts()) + " write bursts and " + num(h.memory.read_beats() - beats) +
+          " read beats of the load taken at the reset");
+
+    LiveReset live(h, findings, name);
+    live.hold(hold);
+  }
+  h.source.set_feeder(nullptr);
+  after_live_reset(h, watch, findings, name, false);
+
+  // the weight store keeps its words through the reset
+  expect_read(h, findings, quiescent_address(3, beam, input), weight_window_word(kept.w[beam][input]),
+              name + ": quiescent word of channel 3 loaded before the reset");
+}
+
 // a weight load caught by the reset at one stage of its reads on m_axi
 void load_test(Harness& h, const LoadCase& c, const char* test) {
   PortWatch watch;
@@ -725,4 +1011,26 @@ QH_TEST(reset_export_data_part_way_2_cycles, 400000) {
 
 QH_TEST(reset_export_responses_owed, 400000) {
   export_test(h, {"responses owed", WriteStage::response_owed, 3}, "reset_export_responses_owed");
+}
+
+// rst_n low for 1, 2 and 16 cycles with every input live, then the block as after a quiet reset
+QH_TEST(reset_live_inputs, 600000) {
+  PortWatch watch;
+  watch.attach(h);
+  Findings findings;
+  live_reset_case(h, watch, findings, 1, true);
+  live_reset_case(h, watch, findings, 2, false);
+  live_reset_case(h, watch, findings, 16, false);
+  findings.finish(h, "reset_live_inputs");
+}
+
+// rst_n low for 1 and 16 cycles with every input live, each falling inside an export record, a weight load
+// and a memory-window read under input at one beat a cycle
+QH_TEST(reset_live_mid_traffic, 600000) {
+  PortWatch watch;
+  watch.attach(h);
+  Findings findings;
+  live_traffic_case(h, watch, findings, 1);
+  live_traffic_case(h, watch, findings, 16);
+  findings.finish(h, "reset_live_mid_traffic");
 }
