@@ -75,7 +75,8 @@ Checks not run or not in CI
      - State
    * - ``make pnr``
      - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
-       both sub-units of ``qh_regs``, ``wstore_read``, ``wstore_row``, ``wstore_bank``, nine
+       both sub-units of ``qh_regs``, ``wstore_read``, ``wstore_row``, ``wstore_host``,
+       ``wstore_bank``, nine
        sub-units of ``qh_acm`` and ``qh_mvu``, ``qh_mgs``, ``proj_reduced``
        and ``ingest_reduced`` meet every layout criterion with the present config
        and SDC (synthesis document, section Results). The misses and the
@@ -92,13 +93,12 @@ Checks not run or not in CI
          is now registered inside ``qh_wstore_ram``, so the path ends at a
          flop, and the layout on this RTL is pending. It has not been
          routed, and its best figure is the -77.6 ps estimate.
-       * ``wstore_host`` and ``wstore_stage`` reached detailed routing in
-         their first attempts and were stopped by the out-of-memory killer
-         at 12.4 and 14.4 GB. Their pins now sit one track apart on dies of
-         about a quarter of the area. In the second attempts ``wstore_host``
-         passed global placement and ``wstore_stage`` was only synthesized.
-         Neither has been routed. ``wstore_row``, on the same kind of die,
-         meets every criterion in its second attempt.
+       * ``wstore_stage`` reached detailed routing in its first attempt and
+         was stopped by the out-of-memory killer at 14.4 GB. Its pins now sit
+         one track apart on a die of about a quarter of the area, and on that
+         die it has only been synthesized. ``wstore_row`` and
+         ``wstore_host``, on the same kind of die, meet every criterion in
+         their second attempts.
        * ``mvu_file_reduced`` misses setup at WC by 14.0 ps in its first
          attempt, from the ``z_col`` input port through the read select of
          the Z file to the ``z_data`` output port, a combinational path that
@@ -137,8 +137,8 @@ Checks not run or not in CI
        meets it with +3.5 ps in its second and +20.9 ps in its third.
        ``ingest_reduced`` meets it with
        +0.6 ps in its first attempt and +8.8 ps in its second. ``qh_wstore``
-       is laid out only as sub-units, of which ``wstore_read``, ``wstore_row``
-       and ``wstore_bank`` meet input hold and the others have not been routed.
+       is laid out only as sub-units, of which ``wstore_read``, ``wstore_row``,
+       ``wstore_host`` and ``wstore_bank`` meet input hold and the others have not been routed.
    * - Register collisions not reached
      - A counter's saturation at 2^32 - 1 is out of reach of a top-level
        simulation and is reached only by the ``regs_edges`` unit testbench

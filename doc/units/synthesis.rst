@@ -536,6 +536,7 @@ design              cells  nets   unrouted DRC setup WC hold WC setup BC hold BC
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 qh_wstore_read      2,830  3,589  0        0   +328.7   +0.0    +509.5   +0.0    +0.0          met
 qh_wstore_row       12,380 27,532 0        0   +302.2   +62.6   +670.5   +26.5   +26.5         met
+qh_wstore_host      16,442 30,920 0        0   +242.4   +45.0   +624.6   +24.5   +24.5         met
 qh_bf_scale         1,355  1,563  0        0   +345.0   +11.1   +792.8   +16.6   +16.6         met
 qh_mvu_norm         1,510  1,614  0        0   +627.1   +44.3   +938.6   +33.2   +33.2         met
 qh_bf_tree          1,947  2,715  0        0   +509.2   +42.2   +863.4   +31.0   +31.0         met
@@ -722,7 +723,10 @@ the out-of-memory killer at 5.8 GB with four other layouts beside it. Its
 restart of detailed routing, beside one other layout, took 25 minutes on four
 threads with a peak of 9.1 GB, and the design meets every
 criterion with +302.2 ps of setup slack at WC and +26.5 ps of hold at BC.
-The table gives that run.
+``wstore_host`` went on from its placement in the same way. Its detailed
+routing took 50 minutes on four threads with a peak of 9.5 GB, and it meets
+every criterion with +242.4 ps of setup slack at WC and +24.5 ps of hold at
+BC. The table gives both runs.
 
 ``wstore_ram`` stopped in detailed placement on its first attempt, when one
 buffer that the timing repair had put on a port net found no site. Nearly
@@ -974,10 +978,10 @@ Not run
 The following were not run or did not finish, and none of them counts as
 passed:
 
-- ``make pnr`` to the end of ``wstore_ram``, ``wstore_host`` and
-  ``wstore_stage``. ``wstore_ram`` passed placement with the present config
-  on the RTL before ``wproj.lock_loaded`` was registered, and has not been
-  laid out since or routed. ``wstore_host`` passes global placement.
+- ``make pnr`` to the end of ``wstore_ram`` and ``wstore_stage``.
+  ``wstore_ram`` passed placement with the present config on the RTL before
+  ``wproj.lock_loaded`` was registered, and has not been laid out since or
+  routed.
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with

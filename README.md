@@ -113,12 +113,12 @@ SDC, whole up to about 40,000 cells and as sub-units or at a reduced size
 above that (the plan and its reasons are in the synthesis document, section
 Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
-clock tree's insertion delay at both ends as on the chip. Twenty-six
-designs have been laid out with this SDC, and twenty-five meet every criterion
+clock tree's insertion delay at both ends as on the chip. Twenty-seven
+designs have been laid out with this SDC, and twenty-six meet every criterion
 (synthesis document, section Results). `mvu_file_reduced` misses setup at WC by 14.0 ps on the
 read select of its Z file, a combinational path from its `z_col` input to its
-`z_data` output that needs a register. `wstore_ram`,
-`wstore_host` and `wstore_stage` have not been routed (known-issues list,
+`z_data` output that needs a register. `wstore_ram` and
+`wstore_stage` have not been routed (known-issues list,
 section Checks not run or not in CI), so the block is not yet a release
 (VERSION reads 0.9), and `make -C syn pnr-report` fails until every design of
 the plan has its report.
@@ -127,6 +127,7 @@ the plan has its report.
 |---|---|---|---|---|---|---|---|
 | qh_wstore_read | sub-unit of qh_wstore | 2,830 | 3,589 of 3,589 | 0 | +328.7 ps | +0.0 ps | `make pnr` |
 | qh_wstore_row | sub-unit of qh_wstore (one of 2) | 12,380 | 27,532 of 27,532 | 0 | +302.2 ps | +26.5 ps | `make pnr` |
+| qh_wstore_host | sub-unit of qh_wstore | 16,442 | 30,920 of 30,920 | 0 | +242.4 ps | +24.5 ps | `make pnr` |
 | qh_bf_scale | sub-unit of qh_bf | 1,355 | 1,563 of 1,563 | 0 | +345.0 ps | +16.6 ps | `make pnr` |
 | qh_mvu_norm | sub-unit of qh_mvu | 1,510 | 1,614 of 1,614 | 0 | +627.1 ps | +33.2 ps | `make pnr` |
 | qh_bf_tree | sub-unit of qh_bf | 1,947 | 2,715 of 2,715 | 0 | +509.2 ps | +31.0 ps | `make pnr` |
