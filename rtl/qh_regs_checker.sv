@@ -217,6 +217,24 @@ module qh_regs_checker
     qstore_rvalid && qstore_late |=> !r_new || !read_qstore ||
         s_axil_rresp == RespSlverr && s_axil_rdata == '0);
 
+  // WINDOW_TIMEOUT is set by a window read answered with SLVERR and by nothing else
+  logic window_slverr;
+
+  assign window_slverr = r_new && (read_wstore || read_qstore) && s_axil_rresp == RespSlverr;
+
+  window_timeout_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_slverr |=> irq_status[IrqWindowTimeout]);
+
+  window_timeout_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && irq_status[IrqWindowTimeout] && !$past(
+      irq_status[IrqWindowTimeout]
+  ) |-> $past(
+      window_slverr
+  ));
+
   // table strobes are single pulses
   tbl_wr_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_wr |=> !tbl_wr);

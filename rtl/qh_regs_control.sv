@@ -427,11 +427,12 @@ module qh_regs_control
   assign dma_csr.stats_base = {stats_base_hi, stats_base_lo, 12'h000};
 
   // events, counters and interrupts
-  logic [CountWidth-1:0] counter_value[NumCounters];
+  logic [CountWidth-1:0] counter_value  [NumCounters];
   logic [   NumIrqs-1:0] irq_status;
   logic [   NumIrqs-1:0] irq_enable;
   logic [  NumSlots-1:0] stale_slots;
   logic                  ring_error_q;
+  logic                  window_timeout;
 
   qh_regs_events u_events (
       .clk             (clk),
@@ -458,6 +459,7 @@ module qh_regs_control
       .ring_error      (dma_csr.ring_error),
       .stats_done      (dma_csr.stats_done),
       .stats_skipped   (dma_csr.stats_skipped),
+      .window_timeout  (window_timeout),
       .wen             (wen),
       .ap_word         (ap_word),
       .ap_data         (ap_data),
@@ -645,7 +647,6 @@ module qh_regs_control
   logic                        qstore_answer;
   logic [WindowTimerWidth-1:0] window_timer;
   logic                        window_expired;
-  logic                        window_timeout;
 
   assign wstore_start = rd_valid && rd_region == RegionWstore;
   assign qstore_start = rd_valid && rd_region == RegionQstore;

@@ -28,6 +28,7 @@ module qh_regs_events
     input logic             ring_error,
     input logic             stats_done,
     input logic             stats_skipped,
+    input logic             window_timeout,
 
     // register writes
     input logic             wen,
@@ -70,6 +71,7 @@ module qh_regs_events
   logic             write_error_q;
   logic             stats_done_q;
   logic             stats_skipped_q;
+  logic             window_timeout_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,6 +94,7 @@ module qh_regs_events
       ring_error_q       <= 1'b0;
       stats_done_q       <= 1'b0;
       stats_skipped_q    <= 1'b0;
+      window_timeout_q   <= 1'b0;
     end else begin
       frame_err_q        <= frame_err;
       acm_overrun_q      <= acm_overrun;
@@ -112,6 +115,7 @@ module qh_regs_events
       ring_error_q       <= ring_error;
       stats_done_q       <= stats_done;
       stats_skipped_q    <= stats_skipped;
+      window_timeout_q   <= window_timeout;
     end
   end
 
@@ -174,13 +178,14 @@ module qh_regs_events
   logic [NumSlots-1:0] stale_clear;
 
   always_comb begin
-    irq_event                = '0;
-    irq_event[IrqRingError]  = ring_error_q;
-    irq_event[IrqWriteError] = write_error_q;
-    irq_event[IrqStale]      = stale_q;
-    irq_event[IrqDrop]       = drop_q;
-    irq_event[IrqFrameError] = frame_err_q;
-    irq_event[IrqSolveDone]  = solve_done_q;
+    irq_event                   = '0;
+    irq_event[IrqRingError]     = ring_error_q;
+    irq_event[IrqWriteError]    = write_error_q;
+    irq_event[IrqStale]         = stale_q;
+    irq_event[IrqDrop]          = drop_q;
+    irq_event[IrqFrameError]    = frame_err_q;
+    irq_event[IrqSolveDone]     = solve_done_q;
+    irq_event[IrqWindowTimeout] = window_timeout_q;
   end
 
   assign irq_clear   = (wen && ap_word == WordIrqStatus) ? ap_data[NumIrqs-1:0] : '0;

@@ -77,9 +77,10 @@ package qh_regs_pkg;
     IrqStale = 2,
     IrqDrop = 3,
     IrqFrameError = 4,
-    IrqSolveDone = 5
+    IrqSolveDone = 5,
+    IrqWindowTimeout = 6
   } irq_bit_e;
-  localparam int unsigned NumIrqs = 6;
+  localparam int unsigned NumIrqs = 7;
 
   // event counters, in address order
   typedef enum logic [4:0] {

@@ -154,7 +154,9 @@
 #define QH_IRQ_FRAME_ERROR_MASK      0x00000010u
 #define QH_IRQ_SOLVE_DONE_SHIFT      5
 #define QH_IRQ_SOLVE_DONE_MASK       0x00000020u
-#define QH_IRQ_ALL_MASK              0x0000003Fu
+#define QH_IRQ_WINDOW_TIMEOUT_SHIFT  6
+#define QH_IRQ_WINDOW_TIMEOUT_MASK   0x00000040u
+#define QH_IRQ_ALL_MASK              0x0000007Fu
 
 /* solver parameters */
 #define QH_SOLVER_COLUMNS_VALUE_SHIFT 0
