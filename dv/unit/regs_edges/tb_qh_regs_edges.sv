@@ -74,6 +74,7 @@ module tb_qh_regs_edges;
   logic                          ring_error;
   logic                          stats_done;
   logic                          stats_skipped;
+  logic                          window_timeout;
   logic                          wen;
   reg_word_t                     ap_word;
   logic       [            31:0] ap_data;
@@ -112,6 +113,7 @@ module tb_qh_regs_edges;
       .ring_error      (ring_error),
       .stats_done      (stats_done),
       .stats_skipped   (stats_skipped),
+      .window_timeout  (window_timeout),
       .wen             (wen),
       .ap_word         (ap_word),
       .ap_data         (ap_data),
@@ -312,7 +314,7 @@ module tb_qh_regs_edges;
     weight[22] = int'(stale);
     weight[23] = int'(stats_done);
     weight[24] = int'(stats_skipped);
-    irq_events = {solve_done, frame_err, drop, stale, write_error, ring_error};
+    irq_events = {window_timeout, solve_done, frame_err, drop, stale, write_error, ring_error};
   endfunction
 
   always @(posedge clk) begin
@@ -534,8 +536,12 @@ module tb_qh_regs_edges;
   logic                     window_rready;
   logic [AxilDataWidth-1:0] window_rdata;
   logic [              1:0] window_rresp;
+  logic                     window_awvalid;
   logic                     window_awready;
+  logic [AxilAddrWidth-1:0] window_awaddr;
+  logic                     window_wvalid;
   logic                     window_wready;
+  logic [AxilDataWidth-1:0] window_wdata;
   logic                     window_bvalid;
   logic [              1:0] window_bresp;
   logic                     window_irq;
@@ -556,14 +562,14 @@ module tb_qh_regs_edges;
   qh_regs_control u_control (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_axil_awvalid (1'b0),
+      .s_axil_awvalid (window_awvalid),
       .s_axil_awready (window_awready),
-      .s_axil_awaddr  ('0),
+      .s_axil_awaddr  (window_awaddr),
       .s_axil_awprot  (3'd0),
-      .s_axil_wvalid  (1'b0),
+      .s_axil_wvalid  (window_wvalid),
       .s_axil_wready  (window_wready),
-      .s_axil_wdata   ('0),
-      .s_axil_wstrb   ('0),
+      .s_axil_wdata   (window_wdata),
+      .s_axil_wstrb   (4'hf),
       .s_axil_bvalid  (window_bvalid),
       .s_axil_bready  (1'b1),
       .s_axil_bresp   (window_bresp),
@@ -677,18 +683,29 @@ module tb_qh_regs_edges;
     return 17'(addr[13:2]);
   endfunction
 
-  localparam logic [AxilAddrWidth-1:0] RegisterAddrs[8] = '{
+  localparam logic [AxilAddrWidth-1:0] IrqStatusAddr = 20'h00020;
+  localparam logic [AxilAddrWidth-1:0] IrqEnableAddr = 20'h00024;
+  localparam logic [NumIrqs-1:0] TimeoutBit = NumIrqs'(1) << IrqWindowTimeout;
+
+  localparam logic [AxilAddrWidth-1:0] RegisterAddrs[10] = '{
       20'h00000,
       20'h00004,
       20'h00008,
       20'h00010,
+      IrqStatusAddr,
+      IrqEnableAddr,
       20'h00200,
       20'h00204,
       20'h00ffc,
       20'h01000
   };
 
-  // the control unit is never written here, so every register keeps its reset value
+  // interrupt model of the control unit, as seen by a read in the next cycle
+  logic [NumIrqs-1:0] control_status;
+  logic [NumIrqs-1:0] control_enable;
+  logic               control_irq;
+
+  // only the interrupt registers are written here, so the others keep their reset values
   function automatic logic [31:0] register_value(logic [AxilAddrWidth-1:0] addr,
                                                  output logic error);
     error = 1'b0;
@@ -696,6 +713,8 @@ module tb_qh_regs_edges;
       20'h00000: return IdValue;
       20'h00004: return VersionValue;
       20'h00010: return 32'(NintReset);
+      IrqStatusAddr: return 32'(control_status);
+      IrqEnableAddr: return 32'(control_enable);
       20'h00008, 20'h00200, 20'h00204: return '0;
       default: begin
         error = 1'b1;
@@ -738,6 +757,15 @@ module tb_qh_regs_edges;
   int                          window_last_in_time;
   int                          window_reads;
 
+  int                          control_write_effect;
+  int                          control_write_due;
+  logic    [AxilAddrWidth-1:0] control_write_addr;
+  logic    [             31:0] control_write_data;
+  int                          control_writes;
+  int                          control_flags_set;
+  int                          control_clears_on_timeout;
+  int                          control_irq_rises;
+
   function automatic int memory_of(target_e target);
     return target == TargetQstore ? Qstore : Wstore;
   endfunction
@@ -746,6 +774,8 @@ module tb_qh_regs_edges;
     int m;
     logic error;
     logic [16:0] addr;
+    logic timeout_answer;
+    logic [NumIrqs-1:0] irq_clear;
     if (!rst_n) begin
       if (window_arready || window_rvalid || wstore_rd.req || qstore_rd.req) begin
         fail("control host port active in reset");
@@ -758,7 +788,13 @@ module tb_qh_regs_edges;
       end
       read_open = 1'b0;
       window_rvalid_held = 1'b0;
+      control_status = '0;
+      control_enable = '0;
+      control_irq = 1'b0;
+      control_write_effect = -1;
+      control_write_due = -1;
     end else if (cycle > 2) begin
+      timeout_answer = 1'b0;
       for (int k = 0; k < 2; k++) begin
         // requests
         if (k == Wstore ? wstore_rd.req : qstore_rd.req) begin
@@ -862,7 +898,8 @@ module tb_qh_regs_edges;
                read_resp
                ));
         end
-        read_answered = 1'b1;
+        read_answered  = 1'b1;
+        timeout_answer = read_target != TargetRegs && read_resp == 2'b10;
       end else if (read_open && read_expected && !read_answered && cycle >= read_due) begin
         fail("control read response missing");
       end
@@ -873,6 +910,43 @@ module tb_qh_regs_edges;
       window_rvalid_held = window_rvalid && !window_rready;
       window_rresp_seen  = window_rresp;
       window_rdata_seen  = window_rdata;
+
+      // interrupt registers: writes land three cycles after their handshake and answer a cycle later
+      if (u_control.irq_status !== control_status) fail("control IRQ_STATUS wrong");
+      if (window_irq !== control_irq) fail("control irq wrong");
+      if (window_bvalid) begin
+        if (cycle != control_write_due || window_bresp !== 2'b00) begin
+          fail("control write response wrong");
+        end
+        control_write_due = -1;
+        control_writes++;
+      end else if (control_write_due != -1 && cycle >= control_write_due) begin
+        fail("control write response missing");
+      end
+      irq_clear = '0;
+      if (cycle == control_write_effect && control_write_addr == IrqStatusAddr) begin
+        irq_clear = control_write_data[NumIrqs-1:0];
+      end
+      if (timeout_answer) begin
+        control_flags_set++;
+        if ((irq_clear & TimeoutBit) != '0) control_clears_on_timeout++;
+      end
+      if (!control_irq && |(control_status & control_enable)) control_irq_rises++;
+      control_irq = |(control_status & control_enable);
+      control_status = (control_status & ~irq_clear) | (timeout_answer ? TimeoutBit : '0);
+      if (cycle == control_write_effect && control_write_addr == IrqEnableAddr) begin
+        control_enable = control_write_data[NumIrqs-1:0];
+      end
+      if ((window_awvalid && window_awready) || (window_wvalid && window_wready)) begin
+        if (!(window_awvalid && window_awready && window_wvalid && window_wready)) begin
+          fail("control write halves accepted apart");
+        end
+        if (control_write_due != -1) fail("control write accepted while one is open");
+        control_write_effect = cycle + 3;
+        control_write_due = cycle + 4;
+        control_write_addr = window_awaddr;
+        control_write_data = window_wdata;
+      end
 
       // handshake
       if (window_arvalid && window_arready) begin
@@ -972,10 +1046,70 @@ module tb_qh_regs_edges;
       if (pick < 4) addr = random_window_addr(TargetWstore);
       else if (pick < 7) addr = random_window_addr(TargetQstore);
       else if (pick < 8) addr = 20'h90500 + 20'(4 * $urandom_range(20'hfb00 / 4 - 1));
-      else addr = RegisterAddrs[$urandom_range(7)];
+      else addr = RegisterAddrs[$urandom_range(9)];
       window_read(addr, random_delay(), $urandom_range(3) == 0 ? $urandom_range(4) : 0, latency,
                   resp, data);
       repeat ($urandom_range(3)) next_cycle();
+    end
+  endtask
+
+  // interrupt register writes on the control port, one at a time
+  task automatic control_write(input logic [AxilAddrWidth-1:0] addr, input logic [31:0] data);
+    logic taken;
+    window_awvalid = 1'b1;
+    window_wvalid  = 1'b1;
+    window_awaddr  = addr;
+    window_wdata   = data;
+    do begin
+      taken = window_awready && window_wready;
+      next_cycle();
+    end while (!taken);
+    window_awvalid = 1'b0;
+    window_wvalid  = 1'b0;
+    while (!window_bvalid) next_cycle();
+    next_cycle();
+  endtask
+
+  task automatic expect_register(input logic [AxilAddrWidth-1:0] addr, input logic [31:0] value,
+                                 string what);
+    int latency;
+    logic [1:0] resp;
+    logic [31:0] data;
+    window_read(addr, 0, 0, latency, resp, data);
+    if (resp !== 2'b00 || data !== value) begin
+      fail($sformatf("%s: read %h response %0d, expected %h", what, data, resp, value));
+    end
+  endtask
+
+  task automatic wait_for_late_answers();
+    for (int k = 0; k < 2; k++) begin
+      if (memory_due[k] != -1) wait_until(memory_due[k] + 1);
+    end
+  endtask
+
+  // a timed-out read with a write of one to WINDOW_TIMEOUT landing offset cycles after its answer
+  task automatic timeout_with_clear(input int offset);
+    int start;
+    int latency;
+    logic [1:0] resp;
+    logic [31:0] data;
+    start = cycle;
+    fork
+      window_read(20'h40500, 600, 0, latency, resp, data);
+      begin
+        while (!read_open || read_handshake < start) next_cycle();
+        wait_until(read_handshake + LimitOffset + 1 + offset - 3);
+        control_write(IrqStatusAddr, 32'(TimeoutBit));
+      end
+    join
+    if (resp !== 2'b10 || latency != WindowWaitLimit + 6) fail("read meant to time out did not");
+  endtask
+
+  task automatic random_control_writes(int stop);
+    while (cycle < stop - 400) begin
+      repeat ($urandom_range(300)) next_cycle();
+      if ($urandom_range(3) == 0) control_write(IrqEnableAddr, $urandom);
+      else control_write(IrqStatusAddr, $urandom_range(1) == 0 ? 32'(TimeoutBit) : $urandom);
     end
   endtask
 
@@ -986,10 +1120,15 @@ module tb_qh_regs_edges;
     int late;
     logic [1:0] resp;
     logic [31:0] data;
+    string what;
     window_done = 1'b0;
     window_arvalid = 1'b0;
     window_araddr = '0;
     window_rready = 1'b0;
+    window_awvalid = 1'b0;
+    window_awaddr = '0;
+    window_wvalid = 1'b0;
+    window_wdata = '0;
     memory_next_delay = '{0, 0};
     memory_serial = '{0, 0};
     wait (rst_n);
@@ -1035,21 +1174,79 @@ module tb_qh_regs_edges;
     expect_read(20'h40308, 0, 6, 2'b00, "read after the late answer");
     if (window_held_timed_out != 1) fail("held read timeout not seen");
 
-    // random reads, then a late answer owed across the reset
-    random_reads(15000);
+    // WINDOW_TIMEOUT: left set by the timeouts above, cleared by a write of one alone
+    expect_register(IrqStatusAddr, 32'(TimeoutBit), "IRQ_STATUS after the timeouts");
+    control_write(IrqStatusAddr, 32'(~TimeoutBit));
+    expect_register(IrqStatusAddr, 32'(TimeoutBit), "IRQ_STATUS after a write of the other bits");
+    control_write(IrqStatusAddr, 32'(TimeoutBit));
+    expect_register(IrqStatusAddr, 0, "IRQ_STATUS after a write of one");
+
+    // no flag from an answered window read or from an unmapped address
+    control_write(IrqEnableAddr, 32'(TimeoutBit));
+    expect_register(IrqEnableAddr, 32'(TimeoutBit), "IRQ_ENABLE");
+    expect_read(20'h40600, 0, 6, 2'b00, "weight read with the flag enabled");
+    expect_read(20'ha0200, 40, 46, 2'b00, "warm-start Q read with the flag enabled");
+    expect_read(20'h90500, 0, 4, 2'b10, "read of the unmapped window gap");
+    expect_read(20'h00ffc, 0, 4, 2'b10, "read of an unused register word");
+    expect_read(20'hff000, 0, 4, 2'b10, "read outside the map");
+    expect_register(IrqStatusAddr, 0, "IRQ_STATUS after answered and unmapped reads");
+    if (window_irq) fail("irq high with no status bit set");
+
+    // a timeout sets it for the next read, and irq follows
+    expect_read(20'h40604, 600, WindowWaitLimit + 6, 2'b10, "timeout with the flag enabled");
+    expect_register(IrqStatusAddr, 32'(TimeoutBit), "IRQ_STATUS read right after a timeout");
+    if (!window_irq) fail("irq low with WINDOW_TIMEOUT set and enabled");
+
+    // a clear landing a cycle before, in and a cycle after the cycle of the timed-out answer
+    for (int offset = -1; offset <= 1; offset++) begin
+      wait_for_late_answers();
+      timeout_with_clear(offset);
+      what = $sformatf("IRQ_STATUS after a clear %0d cycles from a timeout", offset);
+      expect_register(IrqStatusAddr, offset <= 0 ? 32'(TimeoutBit) : 0, what);
+      if (window_irq !== (offset <= 0)) fail("irq does not follow WINDOW_TIMEOUT");
+    end
+    if (control_clears_on_timeout != 1) fail("clear in the cycle of a timeout not seen");
+
+    // masked, then enabled and cleared
+    control_write(IrqEnableAddr, 0);
+    wait_for_late_answers();
+    expect_read(20'ha0204, 700, WindowWaitLimit + 6, 2'b10, "warm-start Q timeout, masked");
+    expect_register(IrqStatusAddr, 32'(TimeoutBit), "IRQ_STATUS after a masked timeout");
+    if (window_irq) fail("irq high from a masked WINDOW_TIMEOUT");
+    control_write(IrqEnableAddr, 32'(TimeoutBit));
+    if (!window_irq) fail("irq low after WINDOW_TIMEOUT was enabled");
+    control_write(IrqStatusAddr, 32'(TimeoutBit));
+    if (window_irq) fail("irq high after WINDOW_TIMEOUT was cleared");
+    control_write(IrqEnableAddr, 0);
+    wait_for_late_answers();
+
+    // random reads beside random interrupt register writes, then a late answer owed across the reset
+    fork
+      random_reads(15000);
+      random_control_writes(15000);
+    join
     wait_until(17000);
     expect_read(20'h40400, 100000, WindowWaitLimit + 6, 2'b10, "read owed across reset");
     wait (!rst_n);
     wait (rst_n);
     next_cycle();
     expect_read(20'h40404, 0, 6, 2'b00, "first read after reset");
-    random_reads(Cycles - 1000);
+    expect_register(IrqStatusAddr, 0, "IRQ_STATUS after reset");
+    fork
+      random_reads(Cycles - 1000);
+      random_control_writes(Cycles - 1000);
+    join
 
     $display(
         "window reads %0d: timeouts %0d (%0d held), late answers %0d (%0d at a handshake, %0d at an accept), held and forwarded %0d, answers at the limit %0d, last in time %0d",
         window_reads, window_timeouts, window_held_timed_out, window_late_answers,
         window_late_at_handshake, window_late_at_accept, window_held_forwarded,
         window_limit_dropped, window_last_in_time);
+    $display("interrupt writes %0d, WINDOW_TIMEOUT sets %0d (%0d on a clear), irq rises %0d",
+             control_writes, control_flags_set, control_clears_on_timeout, control_irq_rises);
+    if (control_writes < 40 || control_irq_rises < 10) begin
+      fail("interrupt register coverage incomplete");
+    end
     if (window_late_answers < 20 || window_held_forwarded < 10 || window_limit_dropped == 0 ||
         window_last_in_time == 0 || window_late_at_handshake == 0 || window_late_at_accept == 0) begin
       fail("window read coverage incomplete");
@@ -1102,6 +1299,7 @@ module tb_qh_regs_edges;
     sat_count = $urandom_range(3) == 0 ? 4'($urandom) : 4'd0;
     {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
      stats_skipped} = 7'($urandom) & 7'($urandom);
+    window_timeout = $urandom_range(3) == 0;
 
     wen = $urandom_range(3) == 0;
     pick = $urandom_range(9);
@@ -1169,6 +1367,7 @@ module tb_qh_regs_edges;
     sat_count = '0;
     {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
      stats_skipped} = '0;
+    window_timeout = 0;
     wen = 0;
     stats_capture = 0;
   endtask
