@@ -131,7 +131,7 @@ effect and read data of zero, for:
   unused words of the register page,
 * a write to a memory window,
 * a memory-window read that has waited 512 cycles for the memory (section
-  Where requests meet),
+  Where requests meet), which also sets ``IRQ_STATUS.WINDOW_TIMEOUT``,
 * a write to a read-only register (marked RO below),
 * a register write with ``s_axil_wstrb`` other than ``4'hf``,
 * a write of an illegal value to ``N_INT`` or ``SOLVER_COLUMNS``,
@@ -213,28 +213,38 @@ Interrupts
 offset  name          access reset      fields
 ======= ============= ====== ========== ====================================================
 0x020   IRQ_STATUS    W1C    0          RING_ERROR (0), WRITE_ERROR (1), STALE (2), DROP (3),
-                                        FRAME_ERROR (4), SOLVE_DONE (5)
+                                        FRAME_ERROR (4), SOLVE_DONE (5), WINDOW_TIMEOUT (6)
 0x024   IRQ_ENABLE    RW     0          same bits as IRQ_STATUS
 0x028   STALE_SLOTS   W1C    0          SLOTS (31:0): slot s reached its stale limit
 ======= ============= ====== ========== ====================================================
 
 The status bits are set by these events.
 
-=========== ===================================================================
-bit         event
-=========== ===================================================================
-RING_ERROR  the descriptor ring stopped on a read response other than OKAY
-WRITE_ERROR an export write response other than OKAY
-STALE       a slot's consecutive-failure count reached ``STALE_LIMIT``
-DROP        an output spectrum was dropped
-FRAME_ERROR a framing error of any kind
-SOLVE_DONE  the subspace solver finished a solve
-=========== ===================================================================
+============== ================================================================
+bit            event
+============== ================================================================
+RING_ERROR     the descriptor ring stopped on a read response other than OKAY
+WRITE_ERROR    an export write response other than OKAY
+STALE          a slot's consecutive-failure count reached ``STALE_LIMIT``
+DROP           an output spectrum was dropped
+FRAME_ERROR    a framing error of any kind
+SOLVE_DONE     the subspace solver finished a solve
+WINDOW_TIMEOUT a memory-window read was answered with SLVERR at its wait limit
+               (section Where requests meet)
+============== ================================================================
 
 An event in the cycle that a write of one clears its ``IRQ_STATUS`` or
 ``STALE_SLOTS`` bit leaves the bit set.
 ``irq`` is the OR of the status bits that are enabled, registered, so it
 follows a status or enable change by one cycle.
+
+The WINDOW_TIMEOUT event falls in the cycle in which ``s_axil_rvalid`` rises
+with the SLVERR of the timed-out read, and the bit reads as set from the next
+cycle. An ``IRQ_STATUS`` read issued after that response has been taken
+therefore sees it. A write of one that takes effect in the cycle in which
+``s_axil_rvalid`` rises leaves the bit set, and one that takes effect a cycle
+later clears it. Other SLVERR responses, such as those to unmapped addresses,
+do not set it.
 
 Solver parameters
 ~~~~~~~~~~~~~~~~~
@@ -681,8 +691,9 @@ remap and commit at one boundary             the remap is applied first, so the 
 A memory-window read that waits w cycles is answered with ``s_axil_rvalid``
 6 + w cycles after its address handshake, for w up to 511. A read whose wait
 reaches 512 cycles is answered with SLVERR and read data of zero, with
-``s_axil_rvalid`` 518 cycles after its address handshake. The longest wait
-depends on the window.
+``s_axil_rvalid`` 518 cycles after its address handshake, and sets
+``IRQ_STATUS.WINDOW_TIMEOUT`` (section Interrupts). The longest wait depends on
+the window.
 
 ================= ============ ==================================================
 window            longest wait users ahead of the host read

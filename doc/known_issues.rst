@@ -149,7 +149,9 @@ Checks not run or not in CI
        such meeting of each kind, not one on every counter or bit. At the top
        level a clear meeting an event in its exact cycle is swept on 14
        counters and on the ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR
-       and WRITE_ERROR only. ``TABLE_STATUS.REJECT``, which is outside that
+       and WRITE_ERROR only. A clear of WINDOW_TIMEOUT in the cycle of a
+       timed-out answer is placed only in that bench, on its
+       ``qh_regs_control`` instance. ``TABLE_STATUS.REJECT``, which is outside that
        bench, is probed by ``regs_meet_table_reject``, which offers a clear
        while a rejected ``TABLE_WRITE`` is in flight and the reverse, with the
        halves of both writes skewed. The second write's later half was taken
@@ -275,11 +277,13 @@ Weaknesses
        the run lasts. The read then ends in SLVERR at the wait limit that
        section gives, so the host cannot read that window while the run
        lasts, and a register read issued behind it waits only until that
-       response. Nothing tells that SLVERR apart from the one of an unmapped
-       address, and no counter or interrupt records it.
-       ``window_wait_cut_spectra`` drives such a run at the top level, and
-       the ``regs_edges`` unit testbench tests the limit and the discarded
-       late answer against a model of the memories.
+       response. Such a SLVERR sets ``IRQ_STATUS.WINDOW_TIMEOUT``, which
+       tells it apart from the SLVERR of an unmapped address, but no counter
+       records how many reads failed. ``window_wait_cut_spectra`` drives such
+       a run at the top level, where the bound regs checker requires the bit
+       after every timed-out read and never otherwise. The ``regs_edges`` unit
+       testbench tests the limit, the discarded late answer and the bit
+       against a model of the memories and of the interrupt registers.
    * - Projector lock and groups held off by cut spectra
      - An ``sos`` in every cycle restarts the weight read at beat 0 of channel
        0 in every cycle, so the beamformer takes the shift table and

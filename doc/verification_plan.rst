@@ -1143,6 +1143,20 @@ interface document (section Where requests meet). The run must see late
 answers, held reads, an answer at the limit and one a cycle before it, and a
 late answer in the handshake cycle and in the cycle after it.
 
+The same port also writes ``IRQ_STATUS`` and ``IRQ_ENABLE``, and the monitor
+keeps a model of both and of ``irq`` under the rules of the interface document
+(section Interrupts), against which it checks ``IRQ_STATUS`` and ``irq`` in
+every cycle and every read of the two registers. Directed steps check that
+WINDOW_TIMEOUT is not set by answered reads of either window or by SLVERR reads
+of the window gap, an unused register word and an address outside the map,
+that a read issued right after a timed-out answer sees it, that a write of the
+other bits leaves it and a write of one clears it, and that ``irq`` follows it
+only while it is enabled. A write of one is placed to take effect a cycle
+before, in and a cycle after the cycle in which the timed-out answer rises, and
+the bit must stay set in the first two cases and be clear in the third. The
+random reads then run beside random writes of the two registers. The run must
+reach 40 such writes and 10 rises of ``irq``.
+
 Reset by port
 ~~~~~~~~~~~~~
 
