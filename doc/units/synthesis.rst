@@ -617,6 +617,15 @@ worst hold at BC   +12.1 ps                            +10.0 ps, ``ingest_csr.bo
 Both worst setup paths run from an input port to an output port through
 logic that the change does not touch, and differ only in buffering.
 
+``IRQ_STATUS.WINDOW_TIMEOUT`` adds one event flop, fed by the registered
+timeout of the wait limit, and one bit each to ``IRQ_STATUS`` and
+``IRQ_ENABLE``. The same ``make synth-unit`` run on that RTL gives 15,824
+cells, a worst setup slack at WC of +403.0 ps on the same port-to-port path,
++773.5 ps on the window answer path and +12.1 ps of hold at BC. The
+``paths`` target of the synthesis makefile gives the new endpoints at least
++1,015.8 ps of setup slack (the ``IRQ_STATUS`` bit), and ``irq`` +1,448.5 ps.
+The sub-unit has not been laid out on this RTL.
+
 ``qh_ingest_reduced`` missed hold at BC by 6.9 ps in its first attempt, which
 repaired hold to zero slack, from ``u_frame.beat_data[23]`` through a hold
 buffer to ``wd_in[23]`` of a capture macro, whose clock arrives 28 ps after
