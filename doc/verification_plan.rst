@@ -1080,6 +1080,13 @@ does not fall) and by no later one.
        4 cycles after its own. After the run two whole spectra follow, and
        both words must read back OKAY with the loaded values within 9
        cycles. ``CNT_FRAME_EARLY_SOS`` must equal the model's count.
+   * - window_read_ignored_bits
+     - One channel loaded. The first and last word of every memory window,
+       six random words of each and the channel's quiescent and shift words
+       are read aligned, then at byte offsets 1 to 3 with ARPROT 0 and with a
+       random nonzero ARPROT, and at offset 0 with that ARPROT. Every read
+       must answer OKAY with the word of the aligned read, and the channel's
+       two words must hold their loaded values.
 
 The three collision tests above, the four tests from
 host_write_behind_response to reset_clears_table, regs_write_at_boundary and
@@ -1099,13 +1106,13 @@ Where the documents leave a choice, these tests assume the following.
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
-in ``dv/tb/tests_reg_meet.cpp``, and the two window_wait tests are in
-``dv/tb/tests_window_wait.cpp``. regs_meet_window_solver allows each memory
-window read 1,024 cycles, one spectrum at one beat a cycle, which is more than
-the longest waits that the interface document gives. Where the interface
-document gives no outcome, the tests assume that a second channel on a slot is
-looked for in the shadow, so a slot freed in the shadow can be mapped while the
-active table still holds it.
+in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests and
+window_read_ignored_bits are in ``dv/tb/tests_window_wait.cpp``.
+regs_meet_window_solver allows each memory window read 1,024 cycles, one
+spectrum at one beat a cycle, which is more than the longest waits that the
+interface document gives. Where the interface document gives no outcome, the
+tests assume that a second channel on a slot is looked for in the shadow, so a
+slot freed in the shadow can be mapped while the active table still holds it.
 
 No top-level test runs a counter to 2^32 - 1, so the unit testbench
 ``dv/unit/regs_edges/tb_qh_regs_edges.sv`` drives ``qh_ingest_clip``,

@@ -27,6 +27,7 @@ const char* const kWindowNames[] = {"quiescent", "projected", "shift table", "ba
 constexpr std::array<uint64_t, kWindows> kLongestWait = {3, 129, 3, 0, 1};
 constexpr uint64_t kWindowLatency = 6;
 constexpr uint64_t kRegisterLatency = 4;
+constexpr uint64_t kTimedOutAnswer = kWindowLatency + 512;
 
 Window window_of(uint32_t address) {
   auto inside = [address](uint32_t base, uint32_t size) { return address >= base && address < base + size; };
@@ -87,6 +88,44 @@ struct ReadWatch {
     }
   }
 };
+
+// a read to its answer, as the watch saw it
+ReadWatch::Done watched_read(Harness& h, ReadWatch& watch, uint32_t address, const std::string& name) {
+  h.axil.start_read(address);
+  const size_t before = watch.log.size();
+  require(h.wait([&] { return watch.log.size() > before; }, 40000), name + " never answered");
+  return watch.log.back();
+}
+
+// one channel loaded and a whole spectrum delivered, ahead of a run of cut spectra
+struct LoadedChannel {
+  unsigned channel = 0, beam = 0, input = 0;
+  WeightSet set;
+  uint32_t shift_word() const { return QH_SHIFT_TABLE_BASE + 4 * channel; }
+  uint32_t weight_word() const { return quiescent_address(channel, beam, input); }
+  uint32_t weight() const { return weight_window_word(set.w[beam][input]); }
+};
+
+LoadedChannel load_one_channel(Harness& h) {
+  LoadedChannel loaded;
+  loaded.channel = 1 + unsigned(h.rng()() % (kChannels - 1));
+  loaded.set = random_weight_set(h.rng());
+  load_ring(h, kWaitRingBase, kWaitWeightBase, {{loaded.channel, loaded.set}});
+  loaded.beam = unsigned(h.rng()() % kBeams);
+  loaded.input = unsigned(h.rng()() % kInputsPerBeat);
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  require(h.drain(20000), "first spectrum not delivered");
+  return loaded;
+}
+
+// each beat of a run of cut spectra is an sos of channel 0
+InBeat cut_beat() {
+  InBeat sos;
+  sos.channel = 0;
+  sos.sos = true;
+  sos.set_sample(1, {7, -3});
+  return sos;
+}
 
 // one interferer on input k of a channel, nothing on the other inputs
 Vector interferer(std::mt19937_64& rng, unsigned k) {
@@ -355,39 +394,24 @@ QH_TEST(window_wait_whole_spectra, 2500000) {
 // Each must be answered SLVERR with zero data once its wait reaches the bound, a status read behind it
 // must be answered at its usual latency, and after the run the same words read back.
 QH_TEST(window_wait_cut_spectra, 400000) {
-  constexpr uint64_t kTimedOutAnswer = 6 + 512;
   constexpr unsigned kRunBeats = 6000;
   Findings findings;
   ReadWatch watch;
   watch.attach(h);
   h.source.set_rate(SourceRate::full);
 
-  const unsigned channel = 1 + unsigned(h.rng()() % (kChannels - 1));
-  const WeightSet set = random_weight_set(h.rng());
-  load_ring(h, kWaitRingBase, kWaitWeightBase, {{channel, set}});
-  const unsigned beam = unsigned(h.rng()() % kBeams), input = unsigned(h.rng()() % kInputsPerBeat);
-  const uint32_t shift_word = QH_SHIFT_TABLE_BASE + 4 * channel;
-  const uint32_t weight_word = quiescent_address(channel, beam, input);
-
-  h.source.push_spectrum(random_spectrum(h.rng(), 100));
-  require(h.drain(20000), "first spectrum not delivered");
+  const LoadedChannel loaded = load_one_channel(h);
+  const uint32_t shift_word = loaded.shift_word();
+  const uint32_t weight_word = loaded.weight_word();
 
   // the run, one sos beat of channel 0 a cycle
-  InBeat sos;
-  sos.channel = 0;
-  sos.sos = true;
-  sos.set_sample(1, {7, -3});
   const uint64_t accepted = h.source.accepted();
-  h.source.push(std::vector<InBeat>(kRunBeats, sos));
+  h.source.push(std::vector<InBeat>(kRunBeats, cut_beat()));
   require(h.wait([&] { return h.source.accepted() > accepted + 64; }, 2000), "run did not start");
 
   auto in_run = [&] { return h.source.accepted() < accepted + kRunBeats; };
   auto read = [&](uint32_t address, const std::string& name) {
-    h.axil.start_read(address);
-    const size_t before = watch.log.size();
-    const bool quick = h.wait([&] { return watch.log.size() > before; }, kTimedOutAnswer + 64);
-    if (!quick) require(h.wait([&] { return watch.log.size() > before; }, 40000), name + " never answered");
-    const ReadWatch::Done done = watch.log.back();
+    const ReadWatch::Done done = watched_read(h, watch, address, name);
     h.log(name + ": handshake in cycle " + num(done.handshake) + ", answered " + num(done.latency()) +
           " cycles later, resp " + num(unsigned(done.resp)) + ", data " + hex(done.data) +
           (in_run() ? ", inside the run" : ", after the run"));
@@ -421,8 +445,8 @@ QH_TEST(window_wait_cut_spectra, 400000) {
   h.source.push_spectrum(random_spectrum(h.rng(), 100));
   h.step(200);
   for (const auto& [address, expected, name] :
-       {std::tuple{shift_word, set.shift, std::string("shift table read after the run")},
-        std::tuple{weight_word, weight_window_word(set.w[beam][input]), std::string("quiescent read after the run")}}) {
+       {std::tuple{shift_word, loaded.set.shift, std::string("shift table read after the run")},
+        std::tuple{weight_word, loaded.weight(), std::string("quiescent read after the run")}}) {
     const ReadWatch::Done done = read(address, name);
     findings.check(done.resp == AxiResp::okay && done.data == expected,
                    name + " returned " + hex(done.data) + " with resp " + num(unsigned(done.resp)) + ", expected " +
@@ -434,4 +458,52 @@ QH_TEST(window_wait_cut_spectra, 400000) {
   expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
               "CNT_FRAME_EARLY_SOS");
   findings.finish(h, "window_wait_cut_spectra");
+}
+
+// window reads at byte offsets 1 to 3 and with a nonzero ARPROT, each against the aligned read of its word
+QH_TEST(window_read_ignored_bits, 200000) {
+  constexpr unsigned kRandomWords = 6;
+  Findings findings;
+  HostPortWatch bus;
+  bus.attach(h);
+  const LoadedChannel loaded = load_one_channel(h);
+
+  // the first and last word of every window, random words, and two words of known value
+  std::vector<std::pair<uint32_t, std::optional<uint32_t>>> words = {{loaded.weight_word(), loaded.weight()},
+                                                                      {loaded.shift_word(), loaded.set.shift}};
+  const std::pair<uint32_t, uint32_t> windows[] = {{QH_QUIESCENT_BASE, QH_QUIESCENT_SIZE},
+                                                   {QH_PROJECTED_BASE, QH_PROJECTED_SIZE},
+                                                   {QH_SHIFT_TABLE_BASE, QH_SHIFT_TABLE_SIZE},
+                                                   {QH_BANK_SHIFT_BASE, QH_BANK_SHIFT_SIZE},
+                                                   {QH_WARM_Q_BASE, QH_WARM_Q_SIZE}};
+  for (const auto& [base, size] : windows) {
+    words.push_back({base, std::nullopt});
+    words.push_back({base + size - 4, std::nullopt});
+    for (unsigned n = 0; n < kRandomWords; ++n)
+      words.push_back({base + 4 * uint32_t(h.rng()() % (size / 4)), std::nullopt});
+  }
+
+  unsigned reads = 0;
+  for (const auto& [address, known] : words) {
+    uint32_t aligned = 0;
+    const AxiResp resp = h.axil.read_resp(address, &aligned);
+    findings.check(resp == AxiResp::okay, "aligned read of " + hex(address) + " answered resp " + num(unsigned(resp)));
+    if (known)
+      findings.check(aligned == *known, "aligned read of " + hex(address) + " returned " + hex(aligned) +
+                                            ", expected " + hex(*known));
+    for (unsigned low = 0; low < 4; ++low)
+      for (unsigned prot : {0u, 1u + unsigned(h.rng()() % 7)}) {
+        if (low == 0 && prot == 0) continue;
+        bus.prot = prot;
+        uint32_t seen = 0;
+        const AxiResp answer = h.axil.read_resp(address + low, &seen);
+        bus.prot = 0;
+        ++reads;
+        findings.check(answer == AxiResp::okay && seen == aligned,
+                       "read of " + hex(address + low) + " with ARPROT " + num(prot) + " returned " + hex(seen) +
+                           " with resp " + num(unsigned(answer)) + ", the aligned read " + hex(aligned));
+      }
+  }
+  h.log(num(words.size()) + " window words read again at " + num(reads) + " offsets and ARPROT values");
+  findings.finish(h, "window_read_ignored_bits");
 }
