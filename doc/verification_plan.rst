@@ -1080,6 +1080,32 @@ does not fall) and by no later one.
        4 cycles after its own. After the run two whole spectra follow, and
        both words must read back OKAY with the loaded values within 9
        cycles. ``CNT_FRAME_EARLY_SOS`` must equal the model's count.
+   * - window_timeout_irq
+     - One channel loaded, then beats of channel 0 with sos at one beat a
+       cycle until the last read below. With ``WINDOW_TIMEOUT`` alone
+       enabled, reads of 0x01000, of the unused word 0x00FFC, of the gap at
+       0x90500 and of 0xA4000 must answer SLVERR with zero data, a bank shift
+       read OKAY 6 cycles after its handshake, and a warm-start read and a
+       quiescent read of an input from 8 to 31 OKAY before the wait limit,
+       the quiescent word with its loaded value. Each must leave the bit
+       clear and ``irq`` low. A shift table read with the bit masked and a
+       quiescent read of an input from 0 to 7 with it enabled must each
+       answer SLVERR with zero data 518 cycles after the handshake, and an
+       ``IRQ_STATUS`` read whose handshake is in the cycle after the SLVERR
+       is taken must show the bit. While masked, ``irq`` must stay low. It
+       must rise in the cycle after the response to the enable write, stay
+       high through writes of zero and of every other bit, and fall in the
+       cycle after the response to a write of one. With the bit enabled,
+       ``irq`` must rise once for the timeout, between 514 cycles after the
+       handshake and 3 cycles after the SLVERR is taken, and the set is
+       applied two cycles before that rise. A warm-start read behind the
+       timeout must answer within 7 cycles. The collision sweep above is then
+       carried out on further shift table timeouts, with ``irq`` following
+       the bit after each. Last, a quiescent read is held 470 cycles by the
+       run, which then ends, and it must answer OKAY with its word before
+       the limit and leave the bit clear. After two whole spectra both words
+       read back OKAY with the bit still clear, and ``CNT_FRAME_EARLY_SOS``
+       must equal the model's count.
    * - window_read_ignored_bits
      - One channel loaded. The first and last word of every memory window,
        six random words of each and the channel's quiescent and shift words
@@ -1106,8 +1132,9 @@ Where the documents leave a choice, these tests assume the following.
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
-in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests and
-window_read_ignored_bits are in ``dv/tb/tests_window_wait.cpp``.
+in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests, window_timeout_irq
+and window_read_ignored_bits are in
+``dv/tb/tests_window_wait.cpp``.
 regs_meet_window_solver allows each memory window read 1,024 cycles, one
 spectrum at one beat a cycle, which is more than the longest waits that the
 interface document gives. Where the interface document gives no outcome, the

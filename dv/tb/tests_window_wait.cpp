@@ -460,6 +460,204 @@ QH_TEST(window_wait_cut_spectra, 400000) {
   findings.finish(h, "window_wait_cut_spectra");
 }
 
+// WINDOW_TIMEOUT from window reads held off by an sos in every cycle, masked and enabled, beside unmapped reads and
+// reads answered with data, and against clears carried out from three cycles before to three after a timeout
+QH_TEST(window_timeout_irq, 150000) {
+  constexpr uint32_t kBit = QH_IRQ_WINDOW_TIMEOUT_MASK;
+  constexpr uint32_t kAllBits = QH_IRQ_ALL_MASK | kBit;
+  constexpr uint64_t kHeldFor = 470;
+  Findings findings;
+  HostPortWatch bus;
+  bus.attach(h);
+  ReadWatch watch;
+  watch.attach(h);
+  h.source.set_rate(SourceRate::full);
+
+  const LoadedChannel loaded = load_one_channel(h);
+  const unsigned upper_input = kInputsPerBeat + unsigned(h.rng()() % (kInputs - kInputsPerBeat));
+  const uint32_t upper_word = quiescent_address(loaded.channel, loaded.beam, upper_input);
+  h.axil.write(QH_IRQ_ENABLE, 0);
+  h.axil.write(QH_IRQ_STATUS, kAllBits);
+  findings.check(!(h.axil.read(QH_IRQ_STATUS) & kBit), "WINDOW_TIMEOUT set before any window read timed out");
+
+  // irq edge one cycle after the register change, which is one cycle after the write takes effect
+  auto irq_edge = [&](uint32_t address, uint32_t data, bool rise, const std::string& label) {
+    const uint64_t rises = bus.irq_rises, falls = bus.irq_falls;
+    h.axil.write(address, data);
+    h.step(4);
+    if (rise)
+      findings.check(bus.irq_rises == rises + 1 && bus.irq_rise == bus.bvalid + 1,
+                     label + ": irq did not rise in the cycle after the write response");
+    else
+      findings.check(bus.irq_falls == falls + 1 && bus.irq_fall == bus.bvalid + 1,
+                     label + ": irq did not fall in the cycle after the write response");
+  };
+
+  // a read that must time out, and an IRQ_STATUS read started as its SLVERR is taken
+  auto time_out = [&](uint32_t address, const std::string& name) {
+    bool chained = false;
+    watch.on_done = [&](const ReadWatch::Done& done) {
+      if (chained || done.address != address) return;
+      chained = true;
+      h.axil.start_read(QH_IRQ_STATUS);
+    };
+    const size_t before = watch.log.size();
+    h.axil.start_read(address);
+    require(h.wait([&] { return watch.log.size() >= before + 2; }, 2 * kTimedOutAnswer),
+            name + " or the IRQ_STATUS read behind it not answered");
+    watch.on_done = nullptr;
+    const ReadWatch::Done read = watch.log[before], status = watch.log[before + 1];
+    findings.check(read.latency() == kTimedOutAnswer && read.resp == AxiResp::slverr && read.data == 0,
+                   name + " answered after " + num(read.latency()) + " cycles with resp " + num(unsigned(read.resp)) +
+                       " and data " + hex(read.data) + ", expected SLVERR and zero after " + num(kTimedOutAnswer));
+    findings.check(status.address == QH_IRQ_STATUS && status.handshake == read.answer + 1,
+                   name + ": IRQ_STATUS handshake " + num(status.handshake - read.answer) +
+                       " cycles after the SLVERR, expected 1");
+    findings.check(status.resp == AxiResp::okay && (status.data & kBit),
+                   name + ": IRQ_STATUS read behind the SLVERR returned " + hex(status.data) + " with resp " +
+                       num(unsigned(status.resp)) + ", WINDOW_TIMEOUT expected set");
+    h.log(name + ": handshake in cycle " + num(read.handshake) + ", SLVERR after " + num(read.latency()) +
+          " cycles, IRQ_STATUS " + hex(status.data));
+    return read;
+  };
+
+  // a read that must leave the bit clear and irq low
+  auto no_timeout = [&](uint32_t address, AxiResp resp, std::optional<uint32_t> data, const std::string& name,
+                        uint64_t bound = kTimedOutAnswer - 1) {
+    const uint64_t rises = bus.irq_rises;
+    const ReadWatch::Done done = watched_read(h, watch, address, name);
+    findings.check(done.resp == resp, name + " answered resp " + num(unsigned(done.resp)));
+    if (data)
+      findings.check(done.data == *data, name + " returned " + hex(done.data) + ", expected " + hex(*data));
+    if (resp == AxiResp::okay)
+      findings.check(done.latency() >= kWindowLatency && done.latency() <= bound,
+                     name + " answered after " + num(done.latency()) + " cycles, bound " + num(bound));
+    const uint32_t status = h.axil.read(QH_IRQ_STATUS);
+    findings.check(!(status & kBit), name + ": IRQ_STATUS reads " + hex(status) + ", WINDOW_TIMEOUT set");
+    findings.check(bus.irq_rises == rises && !h.irq.level(), name + ": irq rose with only WINDOW_TIMEOUT enabled");
+    h.log(name + ": answered after " + num(done.latency()) + " cycles, resp " + num(unsigned(done.resp)) + ", data " +
+          hex(done.data));
+  };
+
+  // the run, kept full until the held read
+  const uint64_t accepted = h.source.accepted();
+  h.source.set_feeder([](StreamSource& source) {
+    source.push(std::vector<InBeat>(1024, cut_beat()));
+    return true;
+  });
+  require(h.wait([&] { return h.source.accepted() > accepted + 64; }, 2000), "run did not start");
+
+  // Unmapped reads and window reads answered with data, ahead of the first timeout. A timed-out read may have
+  // reached the weight store, and its discarded answer then holds every later read of that memory to the end
+  // of the run.
+  h.axil.write(QH_IRQ_ENABLE, kBit);
+  no_timeout(0x01000, AxiResp::slverr, 0u, "unmapped read of 0x01000");
+  no_timeout(0x00ffc, AxiResp::slverr, 0u, "read of the unused register word 0x00FFC");
+  no_timeout(0x90500, AxiResp::slverr, 0u, "read of the window gap 0x90500");
+  no_timeout(QH_WARM_Q_BASE + QH_WARM_Q_SIZE, AxiResp::slverr, 0u, "unmapped read above the warm-start window");
+  no_timeout(bank_shift_address(unsigned(h.rng()() % 2), unsigned(h.rng()() % kSlots)), AxiResp::okay, std::nullopt,
+             "bank shift read in the run", kWindowLatency + kLongestWait[unsigned(Window::bank_shift)]);
+  no_timeout(warm_address(unsigned(h.rng()() % kSlots), unsigned(h.rng()() % 4), unsigned(h.rng()() % kInputs)),
+             AxiResp::okay, std::nullopt, "warm-start read in the run");
+  no_timeout(upper_word, AxiResp::okay, weight_window_word(loaded.set.w[loaded.beam][upper_input]),
+             "quiescent read of input " + num(upper_input) + " in the run");
+  h.axil.write(QH_IRQ_ENABLE, 0);
+
+  // masked
+  const uint64_t masked_rises = bus.irq_rises;
+  time_out(loaded.shift_word(), "shift table read, WINDOW_TIMEOUT masked");
+  h.step(4);
+  findings.check(bus.irq_rises == masked_rises && !h.irq.level(), "irq rose with IRQ_ENABLE clear");
+  irq_edge(QH_IRQ_ENABLE, kBit, true, "WINDOW_TIMEOUT enabled");
+  expect_read(h, findings, QH_IRQ_ENABLE, kBit, "IRQ_ENABLE after its write");
+  for (uint32_t value : {0u, kAllBits & ~kBit}) {
+    findings.check(h.axil.write_resp(QH_IRQ_STATUS, value) == AxiResp::okay, "IRQ_STATUS write not OKAY");
+    findings.check((h.axil.read(QH_IRQ_STATUS) & kBit) && h.irq.level(),
+                   "WINDOW_TIMEOUT or irq dropped by a write of " + hex(value));
+  }
+  irq_edge(QH_IRQ_STATUS, kBit, false, "WINDOW_TIMEOUT cleared");
+  findings.check(!(h.axil.read(QH_IRQ_STATUS) & kBit), "WINDOW_TIMEOUT still set after a write of one");
+
+  // Enabled. A timeout in cycle E shows in IRQ_STATUS from E + 1 and on irq from E + 2, as a write carried out
+  // in T + 3 moves irq in T + 5, so E is taken from the irq rise. It lies between the 512th cycle of the wait
+  // and the cycle after the SLVERR is taken, where the IRQ_STATUS read behind it samples.
+  const uint64_t enabled_rises = bus.irq_rises;
+  const ReadWatch::Done enabled = time_out(loaded.weight_word(), "quiescent read, WINDOW_TIMEOUT enabled");
+  findings.check(bus.irq_rises == enabled_rises + 1, num(bus.irq_rises - enabled_rises) + " irq rises for one timeout");
+  require(bus.irq_rises > enabled_rises && bus.irq_rise >= enabled.handshake + 512 + 2 &&
+              bus.irq_rise <= enabled.answer + 3,
+          "irq rose " + num(bus.irq_rise - enabled.handshake) + " cycles after the handshake, expected " +
+              num(512 + 2) + " to " + num(kTimedOutAnswer + 3));
+  const uint64_t event_offset = bus.irq_rise - 2 - enabled.handshake;
+  h.log("WINDOW_TIMEOUT set in cycle " + num(event_offset) + " after the handshake, from the irq rise");
+  irq_edge(QH_IRQ_STATUS, kBit, false, "WINDOW_TIMEOUT cleared after the enabled timeout");
+  no_timeout(warm_address(unsigned(h.rng()() % kSlots), unsigned(h.rng()() % 4), unsigned(h.rng()() % kInputs)),
+             AxiResp::okay, std::nullopt, "warm-start read behind a weight store timeout",
+             kWindowLatency + kLongestWait[unsigned(Window::warm)]);
+
+  // clears carried out from three cycles before to three after the timeout
+  std::string outcome;
+  for (int offset = -3; offset <= 3; ++offset) {
+    const std::string label = "clear at timeout offset " + std::to_string(offset);
+    h.axil.write(QH_IRQ_STATUS, kBit);
+    h.step(4);
+    const uint64_t handshake = h.cycle();
+    const uint64_t carried = uint64_t(int64_t(handshake + event_offset) + offset);
+    Timeline timeline;
+    timeline.at(handshake, [&] { h.axil.start_read(loaded.shift_word()); });
+    timeline.at(carried - 3, [&] { h.axil.start_write(QH_IRQ_STATUS, kBit, WriteOrder::together); });
+    timeline.run_to(h, handshake + kTimedOutAnswer + 1);
+    require(h.wait([&] { return !h.axil.read_busy() && !h.axil.write_busy(); }, 2000), label + ": not answered");
+    const ReadWatch::Done read = watch.log.back();
+    require(read.handshake == handshake, label + ": read not taken in its cycle");
+    require(bus.aw == carried - 3 && bus.w == carried - 3 && bus.bvalid == carried + 1,
+            label + ": write not carried out in its planned cycle");
+    findings.check(read.latency() == kTimedOutAnswer && read.resp == AxiResp::slverr,
+                   label + ": read answered after " + num(read.latency()) + " cycles with resp " +
+                       num(unsigned(read.resp)));
+    h.step(4);
+    const bool kept = h.axil.read(QH_IRQ_STATUS) & kBit;
+    outcome += kept ? 'S' : 'c';
+    findings.check(kept == (offset <= 0), label + ": WINDOW_TIMEOUT " + (kept ? "set" : "clear") +
+                                              ", the timeout must be kept exactly by clears up to its cycle");
+    findings.check(h.irq.level() == kept, label + ": irq " + num(h.irq.level()) + " with WINDOW_TIMEOUT " +
+                                              num(kept) + " and enabled");
+  }
+  h.log("clears at timeout offsets -3..+3 leave " + outcome);
+  h.axil.write(QH_IRQ_STATUS, kBit);
+
+  // a read held off for most of the limit, then answered with data once the run ends
+  const uint64_t held_rises = bus.irq_rises;
+  const size_t before = watch.log.size();
+  const uint64_t held_from = h.cycle();
+  h.axil.start_read(loaded.weight_word());
+  h.step(kHeldFor);
+  h.source.set_feeder(nullptr);
+  h.source.flush();
+  require(h.wait([&] { return watch.log.size() > before; }, 2 * kTimedOutAnswer), "held read never answered");
+  const ReadWatch::Done held = watch.log.back();
+  findings.check(held.handshake == held_from, "held read not taken in its cycle");
+  findings.check(held.resp == AxiResp::okay && held.data == loaded.weight() && held.latency() > kHeldFor &&
+                     held.latency() < kTimedOutAnswer,
+                 "held read answered after " + num(held.latency()) + " cycles with resp " + num(unsigned(held.resp)) +
+                     " and data " + hex(held.data) + ", expected " + hex(loaded.weight()) + " before the limit");
+  h.log("held read answered after " + num(held.latency()) + " cycles, " + num(kHeldFor) + " of them in the run");
+  const uint32_t held_status = h.axil.read(QH_IRQ_STATUS);
+  findings.check(!(held_status & kBit), "IRQ_STATUS reads " + hex(held_status) + " after the held read");
+  findings.check(bus.irq_rises == held_rises, "irq rose on the held read");
+
+  // whole spectra again
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.step(200);
+  no_timeout(loaded.shift_word(), AxiResp::okay, loaded.set.shift, "shift table read after the run");
+  no_timeout(loaded.weight_word(), AxiResp::okay, loaded.weight(), "quiescent read after the run");
+  if (!h.drain(40000)) fail("output did not drain");
+  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
+              "CNT_FRAME_EARLY_SOS");
+  findings.finish(h, "window_timeout_irq");
+}
+
 // window reads at byte offsets 1 to 3 and with a nonzero ARPROT, each against the aligned read of its word
 QH_TEST(window_read_ignored_bits, 200000) {
   constexpr unsigned kRandomWords = 6;
