@@ -1080,6 +1080,20 @@ does not fall) and by no later one.
        4 cycles after its own. After the run two whole spectra follow, and
        both words must read back OKAY with the loaded values within 9
        cycles. ``CNT_FRAME_EARLY_SOS`` must equal the model's count.
+   * - window_wait_cut_projected
+     - Channel 0 is loaded with a set for which one interferer on an input k
+       (by seed) gives Q = e_k, mapped to slot 0 and solved with one column
+       and two iterations. In its first window only every 16th spectrum is
+       whole and the others are cut after channel 0, and every spectrum after
+       the window is whole until slot 0 is on projected bank 1. Then 2,500
+       spectra cut after channel 0 run at one beat a cycle, so every channel
+       they carry is on projected weights. In that run two reads of bank 1
+       must each answer SLVERR with zero data 518 cycles after the address
+       handshake, and a ``STATUS`` read between them OKAY 4 cycles after its
+       own. After the run and two whole spectra, a bank 1 word of input k
+       must read zero within 135 cycles and the bank 1 shift word the loaded
+       shift. The output is bit-exact, ends on the projected set with no
+       drop, and ``CNT_FRAME_EARLY_SOS`` equals the model's count.
    * - window_timeout_irq
      - One channel loaded, then beats of channel 0 with sos at one beat a
        cycle until the last read below. With ``WINDOW_TIMEOUT`` alone
@@ -1133,8 +1147,7 @@ Where the documents leave a choice, these tests assume the following.
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
 in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests, window_timeout_irq
-and window_read_ignored_bits are in
-``dv/tb/tests_window_wait.cpp``.
+and window_read_ignored_bits are in ``dv/tb/tests_window_wait.cpp``.
 regs_meet_window_solver allows each memory window read 1,024 cycles, one
 spectrum at one beat a cycle, which is more than the longest waits that the
 interface document gives. Where the interface document gives no outcome, the

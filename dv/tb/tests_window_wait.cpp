@@ -460,6 +460,94 @@ QH_TEST(window_wait_cut_spectra, 400000) {
   findings.finish(h, "window_wait_cut_spectra");
 }
 
+// Channel 0 on projected bank 1, then a run of spectra cut after channel 0 at one beat a cycle. Reads of bank 1
+// must end in SLVERR at the wait limit and a STATUS read behind one must not wait, and after the run bank 1 and
+// its shift word read back.
+QH_TEST(window_wait_cut_projected, 600000) {
+  constexpr unsigned kWindow = 1024, kRunSpectra = 2500;
+  Findings findings;
+  ReadWatch watch;
+  watch.attach(h);
+
+  const unsigned k = unsigned(h.rng()() % kInputs);
+  const WeightSet nulled = nulled_channel_weights(h, k);
+  WeightSet projected = nulled;
+  for (unsigned b = 0; b < kBeams; ++b) projected.w[b][k] = {0, 0};
+  load_ring(h, kWaitRingBase, kWaitWeightBase, {{0, nulled}});
+  write_solver(h, 1, 2);
+  map_and_start(h, 0);
+  const unsigned projected_version = h.model.add_version(0, projected, kWindow + 1);
+
+  // every 16th spectrum of the window whole, every one after it
+  uint64_t pushed = 1;
+  h.source.set_feeder([&](StreamSource& source) {
+    const uint64_t index = pushed++;
+    Spectrum spectrum = random_spectrum(h.rng(), 100);
+    spectrum[0] = interferer(h.rng(), k);
+    if (index % 16 == 0 || index > kWindow) {
+      source.push_spectrum(spectrum);
+    } else {
+      std::vector<InBeat> beats = spectrum_beats(spectrum);
+      beats.resize(kBeatsPerChannel);
+      source.push(beats);
+    }
+    return true;
+  });
+  const uint32_t on_bank_1 = QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK;
+  require(poll_until(h, [&] { return (h.axil.read(QH_SLOT_STATUS(0)) & on_bank_1) == on_bank_1; }, 400000),
+          "slot 0 not on projected bank 1 after its first close");
+  h.source.set_feeder(nullptr);
+  if (!h.drain(200000)) fail("output did not drain before the run");
+
+  // the run
+  const uint64_t accepted = h.source.accepted();
+  for (unsigned n = 0; n < kRunSpectra; ++n) {
+    std::vector<InBeat> beats = spectrum_beats(random_spectrum(h.rng(), 100));
+    beats.resize(kBeatsPerChannel);
+    h.source.push(beats);
+  }
+  require(h.wait([&] { return h.source.accepted() > accepted + 64; }, 2000), "run did not start");
+  auto in_run = [&] { return h.source.accepted() < accepted + kRunSpectra * kBeatsPerChannel; };
+  auto timed_out = [&](const std::string& name) {
+    const unsigned beam = unsigned(h.rng()() % kBeams), input = unsigned(h.rng()() % kInputs);
+    const ReadWatch::Done done = watched_read(h, watch, projected_address(1, 0, beam, input), name);
+    findings.check(done.latency() == kTimedOutAnswer && done.resp == AxiResp::slverr && done.data == 0,
+                   name + " of beam " + num(beam) + " input " + num(input) + " answered after " +
+                       num(done.latency()) + " cycles with resp " + num(unsigned(done.resp)) + " and data " +
+                       hex(done.data) + ", expected SLVERR and zero after " + num(kTimedOutAnswer));
+    h.log(name + ": handshake in cycle " + num(done.handshake) + ", answered " + num(done.latency()) +
+          " cycles later, resp " + num(unsigned(done.resp)));
+  };
+  timed_out("bank 1 read in the run");
+  const ReadWatch::Done status = watched_read(h, watch, QH_STATUS, "STATUS read");
+  findings.check(status.latency() == kRegisterLatency && status.resp == AxiResp::okay,
+                 "STATUS read behind the timeout answered after " + num(status.latency()) + " cycles with resp " +
+                     num(unsigned(status.resp)));
+  timed_out("second bank 1 read in the run");
+  findings.check(in_run(), "the run ended before the reads were answered");
+
+  // whole spectra again, and the projection with its shift word
+  require(h.wait([&] { return !in_run(); }, 2 * kRunSpectra * kBeatsPerChannel), "run not taken");
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.step(200);
+  const unsigned beam = unsigned(h.rng()() % kBeams);
+  const uint32_t expected = weight_window_word(projected.w[beam][k]);
+  const ReadWatch::Done word = watched_read(h, watch, projected_address(1, 0, beam, k), "bank 1 read after the run");
+  findings.check(word.resp == AxiResp::okay && word.data == expected &&
+                     word.latency() <= kWindowLatency + kLongestWait[unsigned(Window::projected)],
+                 "bank 1 beam " + num(beam) + " input " + num(k) + " after the run returned " + hex(word.data) +
+                     " with resp " + num(unsigned(word.resp)) + " after " + num(word.latency()) + " cycles, expected " +
+                     hex(expected));
+  expect_read(h, findings, bank_shift_address(1, 0), nulled.shift, "bank 1 shift word of slot 0");
+  if (!h.drain(40000)) fail("output did not drain");
+  findings.check(h.checker_version(0) == projected_version, "channel 0 output not on its projected weights");
+  findings.check(h.checker.dropped() == 0, num(h.checker.dropped()) + " spectra dropped");
+  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
+              "CNT_FRAME_EARLY_SOS");
+  findings.finish(h, "window_wait_cut_projected");
+}
+
 // WINDOW_TIMEOUT from window reads held off by an sos in every cycle, masked and enabled, beside unmapped reads and
 // reads answered with data, and against clears carried out from three cycles before to three after a timeout
 QH_TEST(window_timeout_irq, 150000) {
