@@ -148,11 +148,11 @@ Checks not run or not in CI
        ``STALE_SLOTS`` in the cycle of random events, but it requires one
        such meeting of each kind, not one on every counter or bit. At the top
        level a clear meeting an event in its exact cycle is swept on 14
-       counters and on the ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR
-       and WRITE_ERROR only. A clear of WINDOW_TIMEOUT in the cycle of a
-       timed-out answer is placed only in that bench, on its
-       ``qh_regs_control`` instance. ``TABLE_STATUS.REJECT``, which is outside that
-       bench, is probed by ``regs_meet_table_reject``, which offers a clear
+       counters and on the ``IRQ_STATUS`` bits FRAME_ERROR, DROP, RING_ERROR,
+       WRITE_ERROR and WINDOW_TIMEOUT only, the last by
+       ``window_timeout_irq`` and in that bench on its ``qh_regs_control``
+       instance. ``TABLE_STATUS.REJECT``, which is outside that bench, is
+       probed by ``regs_meet_table_reject``, which offers a clear
        while a rejected ``TABLE_WRITE`` is in flight and the reverse, with the
        halves of both writes skewed. The second write's later half was taken
        2 to 8 cycles after the first's and up to 7 cycles before the first
@@ -279,9 +279,10 @@ Weaknesses
        lasts, and a register read issued behind it waits only until that
        response. Such a SLVERR sets ``IRQ_STATUS.WINDOW_TIMEOUT``, which
        tells it apart from the SLVERR of an unmapped address, but no counter
-       records how many reads failed. ``window_wait_cut_spectra`` drives such
-       a run at the top level, where the bound regs checker requires the bit
-       after every timed-out read and never otherwise. The ``regs_edges`` unit
+       records how many reads failed. ``window_wait_cut_spectra``,
+       ``window_wait_cut_projected`` and ``window_timeout_irq`` drive such runs
+       at the top level, where the bound regs checker requires the bit after
+       every timed-out read and never otherwise. The ``regs_edges`` unit
        testbench tests the limit, the discarded late answer and the bit
        against a model of the memories and of the interrupt registers.
    * - Projector lock and groups held off by cut spectra

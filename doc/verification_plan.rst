@@ -1110,16 +1110,30 @@ does not fall) and by no later one.
        must rise in the cycle after the response to the enable write, stay
        high through writes of zero and of every other bit, and fall in the
        cycle after the response to a write of one. With the bit enabled,
-       ``irq`` must rise once for the timeout, between 514 cycles after the
-       handshake and 3 cycles after the SLVERR is taken, and the set is
-       applied two cycles before that rise. A warm-start read behind the
-       timeout must answer within 7 cycles. The collision sweep above is then
-       carried out on further shift table timeouts, with ``irq`` following
-       the bit after each. Last, a quiescent read is held 470 cycles by the
+       ``irq`` must rise once for the timeout, 520 cycles after the
+       handshake, because the interface document places the event in the
+       cycle in which the SLVERR rises (section Interrupts). A warm-start
+       read behind the timeout must answer within 7 cycles. The clear of the
+       collision sweep above is then carried out at every offset from three
+       cycles before to three after that cycle, each on a further shift table
+       timeout, and ``irq`` must follow the bit after each. Last, a quiescent read is held 470 cycles by the
        run, which then ends, and it must answer OKAY with its word before
        the limit and leave the bit clear. After two whole spectra both words
        read back OKAY with the bit still clear, and ``CNT_FRAME_EARLY_SOS``
        must equal the model's count.
+   * - window_read_response_held
+     - One channel loaded, the input idle and ``s_axil_rready`` high in 30%
+       of cycles at random. Each of 80 reads of the channel's quiescent and
+       shift words, bank shift words and warm-start words must rise 6 cycles
+       after its handshake plus at most its window's longest wait, OKAY and
+       with the loaded value where there is one. Then, with sos in every
+       cycle and ``s_axil_rready`` low, a shift table read must rise with
+       SLVERR and zero data 518 cycles after its handshake and stay 40
+       cycles until ``s_axil_rready`` returns, and ``IRQ_STATUS`` read after
+       it must show WINDOW_TIMEOUT. After the run and two whole spectra a
+       quiescent read under random ``s_axil_rready`` must return the loaded
+       word. A monitor requires every response that waits for
+       ``s_axil_rready`` to stay valid with its data and response unchanged.
    * - window_read_ignored_bits
      - One channel loaded. The first and last word of every memory window,
        six random words of each and the channel's quiescent and shift words
@@ -1147,7 +1161,7 @@ Where the documents leave a choice, these tests assume the following.
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
 in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests, window_timeout_irq
-and window_read_ignored_bits are in ``dv/tb/tests_window_wait.cpp``.
+and the two window_read tests are in ``dv/tb/tests_window_wait.cpp``.
 regs_meet_window_solver allows each memory window read 1,024 cycles, one
 spectrum at one beat a cycle, which is more than the longest waits that the
 interface document gives. Where the interface document gives no outcome, the

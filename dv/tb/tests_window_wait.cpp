@@ -552,7 +552,6 @@ QH_TEST(window_wait_cut_projected, 600000) {
 // reads answered with data, and against clears carried out from three cycles before to three after a timeout
 QH_TEST(window_timeout_irq, 150000) {
   constexpr uint32_t kBit = QH_IRQ_WINDOW_TIMEOUT_MASK;
-  constexpr uint32_t kAllBits = QH_IRQ_ALL_MASK | kBit;
   constexpr uint64_t kHeldFor = 470;
   Findings findings;
   HostPortWatch bus;
@@ -565,7 +564,7 @@ QH_TEST(window_timeout_irq, 150000) {
   const unsigned upper_input = kInputsPerBeat + unsigned(h.rng()() % (kInputs - kInputsPerBeat));
   const uint32_t upper_word = quiescent_address(loaded.channel, loaded.beam, upper_input);
   h.axil.write(QH_IRQ_ENABLE, 0);
-  h.axil.write(QH_IRQ_STATUS, kAllBits);
+  h.axil.write(QH_IRQ_STATUS, QH_IRQ_ALL_MASK);
   findings.check(!(h.axil.read(QH_IRQ_STATUS) & kBit), "WINDOW_TIMEOUT set before any window read timed out");
 
   // irq edge one cycle after the register change, which is one cycle after the write takes effect
@@ -658,7 +657,7 @@ QH_TEST(window_timeout_irq, 150000) {
   findings.check(bus.irq_rises == masked_rises && !h.irq.level(), "irq rose with IRQ_ENABLE clear");
   irq_edge(QH_IRQ_ENABLE, kBit, true, "WINDOW_TIMEOUT enabled");
   expect_read(h, findings, QH_IRQ_ENABLE, kBit, "IRQ_ENABLE after its write");
-  for (uint32_t value : {0u, kAllBits & ~kBit}) {
+  for (uint32_t value : {0u, QH_IRQ_ALL_MASK & ~kBit}) {
     findings.check(h.axil.write_resp(QH_IRQ_STATUS, value) == AxiResp::okay, "IRQ_STATUS write not OKAY");
     findings.check((h.axil.read(QH_IRQ_STATUS) & kBit) && h.irq.level(),
                    "WINDOW_TIMEOUT or irq dropped by a write of " + hex(value));
@@ -666,18 +665,14 @@ QH_TEST(window_timeout_irq, 150000) {
   irq_edge(QH_IRQ_STATUS, kBit, false, "WINDOW_TIMEOUT cleared");
   findings.check(!(h.axil.read(QH_IRQ_STATUS) & kBit), "WINDOW_TIMEOUT still set after a write of one");
 
-  // Enabled. A timeout in cycle E shows in IRQ_STATUS from E + 1 and on irq from E + 2, as a write carried out
-  // in T + 3 moves irq in T + 5, so E is taken from the irq rise. It lies between the 512th cycle of the wait
-  // and the cycle after the SLVERR is taken, where the IRQ_STATUS read behind it samples.
+  // Enabled. The timeout falls in the cycle in which the SLVERR rises, the bit shows from the next cycle and
+  // irq one cycle after that.
   const uint64_t enabled_rises = bus.irq_rises;
   const ReadWatch::Done enabled = time_out(loaded.weight_word(), "quiescent read, WINDOW_TIMEOUT enabled");
-  findings.check(bus.irq_rises == enabled_rises + 1, num(bus.irq_rises - enabled_rises) + " irq rises for one timeout");
-  require(bus.irq_rises > enabled_rises && bus.irq_rise >= enabled.handshake + 512 + 2 &&
-              bus.irq_rise <= enabled.answer + 3,
-          "irq rose " + num(bus.irq_rise - enabled.handshake) + " cycles after the handshake, expected " +
-              num(512 + 2) + " to " + num(kTimedOutAnswer + 3));
-  const uint64_t event_offset = bus.irq_rise - 2 - enabled.handshake;
-  h.log("WINDOW_TIMEOUT set in cycle " + num(event_offset) + " after the handshake, from the irq rise");
+  findings.check(bus.irq_rises == enabled_rises + 1 && bus.irq_rise == enabled.handshake + kTimedOutAnswer + 2,
+                 num(bus.irq_rises - enabled_rises) + " irq rises for one timeout, the last " +
+                     num(bus.irq_rise - enabled.handshake) + " cycles after the handshake, expected one after " +
+                     num(kTimedOutAnswer + 2));
   irq_edge(QH_IRQ_STATUS, kBit, false, "WINDOW_TIMEOUT cleared after the enabled timeout");
   no_timeout(warm_address(unsigned(h.rng()() % kSlots), unsigned(h.rng()() % 4), unsigned(h.rng()() % kInputs)),
              AxiResp::okay, std::nullopt, "warm-start read behind a weight store timeout",
@@ -690,7 +685,7 @@ QH_TEST(window_timeout_irq, 150000) {
     h.axil.write(QH_IRQ_STATUS, kBit);
     h.step(4);
     const uint64_t handshake = h.cycle();
-    const uint64_t carried = uint64_t(int64_t(handshake + event_offset) + offset);
+    const uint64_t carried = uint64_t(int64_t(handshake + kTimedOutAnswer) + offset);
     Timeline timeline;
     timeline.at(handshake, [&] { h.axil.start_read(loaded.shift_word()); });
     timeline.at(carried - 3, [&] { h.axil.start_write(QH_IRQ_STATUS, kBit, WriteOrder::together); });
@@ -744,6 +739,111 @@ QH_TEST(window_timeout_irq, 150000) {
   expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
               "CNT_FRAME_EARLY_SOS");
   findings.finish(h, "window_timeout_irq");
+}
+
+// Window reads with rready low at random, then a timed-out read whose SLVERR waits 40 cycles for rready. Each
+// response must rise at its latency and hold until it is taken.
+QH_TEST(window_read_response_held, 150000) {
+  constexpr unsigned kReads = 80;
+  constexpr uint64_t kHeldOff = 40;
+  Findings findings;
+  HostPortWatch bus;
+  bus.attach(h);
+  ReadWatch watch;
+  watch.attach(h);
+  h.source.set_rate(SourceRate::full);
+  const LoadedChannel loaded = load_one_channel(h);
+
+  // a response waiting for rready must not change
+  bool waiting = false;
+  uint32_t waiting_data = 0;
+  unsigned waiting_resp = 0;
+  uint64_t waited = 0;
+  std::vector<uint64_t> changed;
+  ScopedMonitor stable(h, [&](Harness& harness) {
+    Vqh_top& top = harness.top();
+    if (waiting && !(top.s_axil_rvalid && top.s_axil_rdata == waiting_data && top.s_axil_rresp == waiting_resp))
+      changed.push_back(harness.cycle());
+    waiting = top.s_axil_rvalid && !top.s_axil_rready;
+    waited += waiting;
+    waiting_data = top.s_axil_rdata;
+    waiting_resp = top.s_axil_rresp;
+  });
+
+  // idle input
+  h.axil.set_response_ready(0.3);
+  for (unsigned n = 0; n < kReads; ++n) {
+    uint32_t address = 0;
+    std::optional<uint32_t> expected;
+    switch (h.rng()() % 4) {
+      case 0:
+        address = loaded.weight_word();
+        expected = loaded.weight();
+        break;
+      case 1:
+        address = loaded.shift_word();
+        expected = loaded.set.shift;
+        break;
+      case 2: address = bank_shift_address(unsigned(h.rng()() % 2), unsigned(h.rng()() % kSlots)); break;
+      default:
+        address = warm_address(unsigned(h.rng()() % kSlots), unsigned(h.rng()() % 4), unsigned(h.rng()() % kInputs));
+    }
+    const ReadWatch::Done done = watched_read(h, watch, address, "read of " + hex(address));
+    const uint64_t rise = bus.rvalid - done.handshake;
+    const uint64_t bound = kWindowLatency + kLongestWait[unsigned(window_of(address))];
+    findings.check(done.resp == AxiResp::okay && (!expected || done.data == *expected) && rise >= kWindowLatency &&
+                       rise <= bound,
+                   "read of " + hex(address) + " rose after " + num(rise) + " cycles, taken after " +
+                       num(done.latency()) + ", resp " + num(unsigned(done.resp)) + ", data " + hex(done.data) +
+                       (expected ? ", expected " + hex(*expected) : std::string()));
+  }
+  findings.check(waited >= kReads / 2, "responses waited for rready in only " + num(waited) + " cycles");
+
+  // the run, and a timed-out read whose SLVERR is not taken at once
+  h.source.set_feeder([](StreamSource& source) {
+    source.push(std::vector<InBeat>(1024, cut_beat()));
+    return true;
+  });
+  h.step(64);
+  h.axil.write(QH_IRQ_STATUS, QH_IRQ_WINDOW_TIMEOUT_MASK);
+  h.axil.set_response_ready(0.0);
+  const size_t before = watch.log.size();
+  const uint64_t start = h.cycle();
+  h.axil.start_read(loaded.shift_word());
+  require(h.wait([&] { return bus.rvalid > start; }, 2 * kTimedOutAnswer), "timed-out read never answered");
+  const uint64_t handshake = bus.ar, rise = bus.rvalid;
+  h.step(kHeldOff);
+  findings.check(watch.log.size() == before, "timed-out read taken while rready was low");
+  h.axil.set_response_ready(1.0);
+  require(h.wait([&] { return watch.log.size() > before; }, 100), "timed-out read not taken");
+  const ReadWatch::Done timed_out = watch.log.back();
+  findings.check(rise - handshake == kTimedOutAnswer && timed_out.answer >= rise + kHeldOff &&
+                     timed_out.resp == AxiResp::slverr && timed_out.data == 0,
+                 "timed-out read rose after " + num(rise - handshake) + " cycles and was taken after " +
+                     num(timed_out.latency()) + " with resp " + num(unsigned(timed_out.resp)) + " and data " +
+                     hex(timed_out.data));
+  const uint32_t status = h.axil.read(QH_IRQ_STATUS);
+  findings.check(status & QH_IRQ_WINDOW_TIMEOUT_MASK,
+                 "IRQ_STATUS reads " + hex(status) + " after the held SLVERR, WINDOW_TIMEOUT clear");
+  h.source.set_feeder(nullptr);
+  h.source.flush();
+
+  // whole spectra again
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.step(200);
+  h.axil.set_response_ready(0.3);
+  const ReadWatch::Done after = watched_read(h, watch, loaded.weight_word(), "quiescent read after the run");
+  findings.check(after.resp == AxiResp::okay && after.data == loaded.weight(),
+                 "quiescent read after the run returned " + hex(after.data) + " with resp " +
+                     num(unsigned(after.resp)) + ", expected " + hex(loaded.weight()));
+  h.axil.set_response_ready(1.0);
+  if (!h.drain(40000)) fail("output did not drain");
+  std::string cycles;
+  for (size_t n = 0; n < changed.size() && n < 8; ++n) cycles += " " + num(changed[n]);
+  findings.check(changed.empty(), num(changed.size()) + " cycles in which a waiting response changed:" + cycles);
+  h.log("responses waited " + num(waited) + " cycles for rready");
+  findings.finish(h, "window_read_response_held");
 }
 
 // window reads at byte offsets 1 to 3 and with a nonzero ARPROT, each against the aligned read of its word
