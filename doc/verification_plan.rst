@@ -1094,6 +1094,14 @@ does not fall) and by no later one.
        must read zero within 135 cycles and the bank 1 shift word the loaded
        shift. The output is bit-exact, ends on the projected set with no
        drop, and ``CNT_FRAME_EARLY_SOS`` equals the model's count.
+   * - window_warm_after_remap
+     - Channel 0 is solved onto projected bank 1 as in
+       window_wait_cut_projected. Warm-start column 0 of slot 0 must read a
+       unit element k and zeros, and all four columns are recorded. The
+       schedule is then stopped and slot 0 moved to another channel, which
+       clears its warm start (solver unit document, section Warm start).
+       Once the move has applied, every recorded word must read unchanged.
+       Outputs are not checked after the move.
    * - window_timeout_irq
      - One channel loaded, then beats of channel 0 with sos at one beat a
        cycle until the last read below. With ``WINDOW_TIMEOUT`` alone
@@ -1160,8 +1168,9 @@ Where the documents leave a choice, these tests assume the following.
   are ignored, as the bits of a weight word outside its two 12-bit fields are.
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
-in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests, window_timeout_irq
-and the two window_read tests are in ``dv/tb/tests_window_wait.cpp``.
+in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests,
+window_warm_after_remap, window_timeout_irq and the two window_read tests are
+in ``dv/tb/tests_window_wait.cpp``.
 regs_meet_window_solver allows each memory window read 1,024 cycles, one
 spectrum at one beat a cycle, which is more than the longest waits that the
 interface document gives. Where the interface document gives no outcome, the

@@ -134,6 +134,48 @@ Vector interferer(std::mt19937_64& rng, unsigned k) {
   return x;
 }
 
+// channel 0 on slot 0 with one interferer on input k, solved with one column onto projected bank 1
+struct ProjectedChannel {
+  unsigned k = 0;
+  WeightSet nulled, projected;
+  unsigned version = 0;
+};
+
+ProjectedChannel project_channel_zero(Harness& h) {
+  constexpr unsigned kWindow = 1024;
+  ProjectedChannel zero;
+  zero.k = unsigned(h.rng()() % kInputs);
+  zero.nulled = nulled_channel_weights(h, zero.k);
+  zero.projected = zero.nulled;
+  for (unsigned b = 0; b < kBeams; ++b) zero.projected.w[b][zero.k] = {0, 0};
+  load_ring(h, kWaitRingBase, kWaitWeightBase, {{0, zero.nulled}});
+  write_solver(h, 1, 2);
+  map_and_start(h, 0);
+  zero.version = h.model.add_version(0, zero.projected, kWindow + 1);
+
+  // every 16th spectrum of the window whole, every one after it
+  uint64_t pushed = 1;
+  h.source.set_feeder([&](StreamSource& source) {
+    const uint64_t index = pushed++;
+    Spectrum spectrum = random_spectrum(h.rng(), 100);
+    spectrum[0] = interferer(h.rng(), zero.k);
+    if (index % 16 == 0 || index > kWindow) {
+      source.push_spectrum(spectrum);
+    } else {
+      std::vector<InBeat> beats = spectrum_beats(spectrum);
+      beats.resize(kBeatsPerChannel);
+      source.push(beats);
+    }
+    return true;
+  });
+  const uint32_t on_bank_1 = QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK;
+  require(poll_until(h, [&] { return (h.axil.read(QH_SLOT_STATUS(0)) & on_bank_1) == on_bank_1; }, 400000),
+          "slot 0 not on projected bank 1 after its first close");
+  h.source.set_feeder(nullptr);
+  if (!h.drain(200000)) fail("output did not drain after the commit");
+  return zero;
+}
+
 }  // namespace
 
 // Window reads at random times under whole spectra at one beat a cycle and at two beats in three, with 32
@@ -464,40 +506,14 @@ QH_TEST(window_wait_cut_spectra, 400000) {
 // must end in SLVERR at the wait limit and a STATUS read behind one must not wait, and after the run bank 1 and
 // its shift word read back.
 QH_TEST(window_wait_cut_projected, 600000) {
-  constexpr unsigned kWindow = 1024, kRunSpectra = 2500;
+  constexpr unsigned kRunSpectra = 2500;
   Findings findings;
   ReadWatch watch;
   watch.attach(h);
-
-  const unsigned k = unsigned(h.rng()() % kInputs);
-  const WeightSet nulled = nulled_channel_weights(h, k);
-  WeightSet projected = nulled;
-  for (unsigned b = 0; b < kBeams; ++b) projected.w[b][k] = {0, 0};
-  load_ring(h, kWaitRingBase, kWaitWeightBase, {{0, nulled}});
-  write_solver(h, 1, 2);
-  map_and_start(h, 0);
-  const unsigned projected_version = h.model.add_version(0, projected, kWindow + 1);
-
-  // every 16th spectrum of the window whole, every one after it
-  uint64_t pushed = 1;
-  h.source.set_feeder([&](StreamSource& source) {
-    const uint64_t index = pushed++;
-    Spectrum spectrum = random_spectrum(h.rng(), 100);
-    spectrum[0] = interferer(h.rng(), k);
-    if (index % 16 == 0 || index > kWindow) {
-      source.push_spectrum(spectrum);
-    } else {
-      std::vector<InBeat> beats = spectrum_beats(spectrum);
-      beats.resize(kBeatsPerChannel);
-      source.push(beats);
-    }
-    return true;
-  });
-  const uint32_t on_bank_1 = QH_SLOT_STATUS_USE_PROJECTED_MASK | QH_SLOT_STATUS_ACTIVE_BANK_MASK;
-  require(poll_until(h, [&] { return (h.axil.read(QH_SLOT_STATUS(0)) & on_bank_1) == on_bank_1; }, 400000),
-          "slot 0 not on projected bank 1 after its first close");
-  h.source.set_feeder(nullptr);
-  if (!h.drain(200000)) fail("output did not drain before the run");
+  const ProjectedChannel zero = project_channel_zero(h);
+  const unsigned k = zero.k;
+  const WeightSet& nulled = zero.nulled;
+  const WeightSet& projected = zero.projected;
 
   // the run
   const uint64_t accepted = h.source.accepted();
@@ -541,11 +557,58 @@ QH_TEST(window_wait_cut_projected, 600000) {
                      hex(expected));
   expect_read(h, findings, bank_shift_address(1, 0), nulled.shift, "bank 1 shift word of slot 0");
   if (!h.drain(40000)) fail("output did not drain");
-  findings.check(h.checker_version(0) == projected_version, "channel 0 output not on its projected weights");
+  findings.check(h.checker_version(0) == zero.version, "channel 0 output not on its projected weights");
   findings.check(h.checker.dropped() == 0, num(h.checker.dropped()) + " spectra dropped");
   expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
               "CNT_FRAME_EARLY_SOS");
   findings.finish(h, "window_wait_cut_projected");
+}
+
+// The warm-start window of slot 0 after its solve, and again after a remap has cleared the slot's warm start.
+// Both reads must return the stored Q.
+QH_TEST(window_warm_after_remap, 400000) {
+  constexpr unsigned kColumns = 4;
+  Findings findings;
+  const ProjectedChannel zero = project_channel_zero(h);
+
+  std::array<uint32_t, kColumns * kInputs> stored{};
+  for (unsigned column = 0; column < kColumns; ++column)
+    for (unsigned element = 0; element < kInputs; ++element)
+      stored[column * kInputs + element] = h.axil.read(warm_address(0, column, element));
+  for (unsigned element = 0; element < kInputs; ++element)
+    check_warm_element(findings, element, zero.k, stored[element]);
+
+  // The schedule stops first, so that no later close of slot 0 can write the store. Outputs are not checked
+  // from here, because the remap takes channel 0 off its projected set at a boundary the model does not place.
+  h.axil.write(QH_CONTROL, 0);
+  h.sink.check = false;
+  const unsigned other = 1 + unsigned(h.rng()() % (kChannels - 1));
+  h.axil.write(QH_TABLE_WRITE, 0);
+  require(h.model.slot_write(0, std::nullopt), "model refused the unmap of channel 0");
+  require(map_channel(h, other, 0), "model refused channel " + num(other) + " on slot 0");
+  commit_table(h);
+  h.source.set_rate(SourceRate::full);
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  h.source.push_spectrum(random_spectrum(h.rng(), 100));
+  require(h.wait([&] { return h.source.queued() == 0; }, 10000), "spectra after the remap not taken");
+  h.step(200);
+  const uint32_t status = h.axil.read(QH_SLOT_STATUS(0));
+  require(!(h.axil.read(QH_TABLE_STATUS) & QH_TABLE_STATUS_PENDING_MASK) &&
+              (status & QH_SLOT_STATUS_CHANNEL_MASK) >> QH_SLOT_STATUS_CHANNEL_SHIFT == other &&
+              !(status & QH_SLOT_STATUS_USE_PROJECTED_MASK),
+          "slot 0 not moved to channel " + num(other) + ", SLOT_STATUS " + hex(status));
+
+  unsigned differ = 0;
+  for (unsigned column = 0; column < kColumns; ++column)
+    for (unsigned element = 0; element < kInputs; ++element) {
+      const uint32_t word = h.axil.read(warm_address(0, column, element));
+      const uint32_t before = stored[column * kInputs + element];
+      differ += word != before;
+      findings.check(word == before, "warm-start column " + num(column) + " element " + num(element) +
+                                         " reads " + hex(word) + " after the remap, " + hex(before) + " before");
+    }
+  h.log("slot 0 moved from channel 0 to channel " + num(other) + ", " + num(differ) + " warm-start words changed");
+  findings.finish(h, "window_warm_after_remap");
 }
 
 // WINDOW_TIMEOUT from window reads held off by an sos in every cycle, masked and enabled, beside unmapped reads and
