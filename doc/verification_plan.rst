@@ -1095,6 +1095,75 @@ does not fall) and by no later one.
        4 cycles after its own. After the run two whole spectra follow, and
        both words must read back OKAY with the loaded values within 9
        cycles. ``CNT_FRAME_EARLY_SOS`` must equal the model's count.
+   * - window_wait_cut_projected
+     - Channel 0 is loaded with a set for which one interferer on an input k
+       (by seed) gives Q = e_k, mapped to slot 0 and solved with one column
+       and two iterations. In its first window only every 16th spectrum is
+       whole and the others are cut after channel 0, and every spectrum after
+       the window is whole until slot 0 is on projected bank 1. Then 2,500
+       spectra cut after channel 0 run at one beat a cycle, so every channel
+       they carry is on projected weights. In that run two reads of bank 1
+       must each answer SLVERR with zero data 518 cycles after the address
+       handshake, and a ``STATUS`` read between them OKAY 4 cycles after its
+       own. After the run and two whole spectra, a bank 1 word of input k
+       must read zero within 135 cycles and the bank 1 shift word the loaded
+       shift. The output is bit-exact, ends on the projected set with no
+       drop, and ``CNT_FRAME_EARLY_SOS`` equals the model's count.
+   * - window_warm_after_remap
+     - Channel 0 is solved onto projected bank 1 as in
+       window_wait_cut_projected. Warm-start column 0 of slot 0 must read a
+       unit element k and zeros, and all four columns are recorded. The
+       schedule is then stopped and slot 0 moved to another channel, which
+       clears its warm start (solver unit document, section Warm start).
+       Once the move has applied, every recorded word must read unchanged.
+       Outputs are not checked after the move.
+   * - window_timeout_irq
+     - One channel loaded, then beats of channel 0 with sos at one beat a
+       cycle until the last read below. With ``WINDOW_TIMEOUT`` alone
+       enabled, reads of 0x01000, of the unused word 0x00FFC, of the gap at
+       0x90500 and of 0xA4000 must answer SLVERR with zero data, a bank shift
+       read OKAY 6 cycles after its handshake, and a warm-start read and a
+       quiescent read of an input from 8 to 31 OKAY before the wait limit,
+       the quiescent word with its loaded value. Each must leave the bit
+       clear and ``irq`` low. A shift table read with the bit masked and a
+       quiescent read of an input from 0 to 7 with it enabled must each
+       answer SLVERR with zero data 518 cycles after the handshake, and an
+       ``IRQ_STATUS`` read whose handshake is in the cycle after the SLVERR
+       is taken must show the bit. While masked, ``irq`` must stay low. It
+       must rise in the cycle after the response to the enable write, stay
+       high through writes of zero and of every other bit, and fall in the
+       cycle after the response to a write of one. With the bit enabled,
+       ``irq`` must rise once for the timeout, 520 cycles after the
+       handshake, because the interface document places the event in the
+       cycle in which the SLVERR rises (section Interrupts). A warm-start
+       read behind the timeout must answer within 7 cycles. The clear of the
+       collision sweep above is then carried out at every offset from three
+       cycles before to three after that cycle, each on a further shift table
+       timeout, and ``irq`` must follow the bit after each. Last, a quiescent read is held 470 cycles by the
+       run, which then ends, and it must answer OKAY with its word before
+       the limit and leave the bit clear. After two whole spectra both words
+       read back OKAY with the bit still clear, and ``CNT_FRAME_EARLY_SOS``
+       must equal the model's count.
+   * - window_read_response_held
+     - One channel loaded, the input idle and ``s_axil_rready`` high in 30%
+       of cycles at random. Each of 80 reads of the channel's quiescent and
+       shift words, bank shift words and warm-start words must rise 6 cycles
+       after its handshake plus at most its window's longest wait, OKAY and
+       with the loaded value where there is one. Then, with sos in every
+       cycle and ``s_axil_rready`` low, a shift table read must rise with
+       SLVERR and zero data 518 cycles after its handshake and stay 40
+       cycles until ``s_axil_rready`` returns, and ``IRQ_STATUS`` read after
+       it must show WINDOW_TIMEOUT. After the run and two whole spectra a
+       quiescent read under random ``s_axil_rready`` must return the loaded
+       word. A monitor requires every response that waits for
+       ``s_axil_rready`` to stay valid with its data and response unchanged.
+   * - window_read_ignored_bits
+     - One channel loaded. The first and last word of every memory window,
+       six random words of each and the channel's quiescent and shift words
+       are read aligned, then at byte offsets 1 to 3 with ARPROT 0 and with a
+       random nonzero ARPROT, and at offset 0 with that ARPROT. Every read
+       must answer OKAY with the word of the aligned read, and the channel's
+       two words must hold their loaded values.
 
 The three collision tests above, the four tests from
 host_write_behind_response to reset_clears_table, regs_write_at_boundary and
@@ -1117,13 +1186,14 @@ Where the documents leave a choice, these tests assume the following.
   (regs_unlisted_bits_checked).
 
 The five tests from regs_meet_read_write on and regs_meet_table_reject are
-in ``dv/tb/tests_reg_meet.cpp``, and the two window_wait tests are in
-``dv/tb/tests_window_wait.cpp``. regs_meet_window_solver allows each memory
-window read 1,024 cycles, one spectrum at one beat a cycle, which is more than
-the longest waits that the interface document gives. Where the interface
-document gives no outcome, the tests assume that a second channel on a slot is
-looked for in the shadow, so a slot freed in the shadow can be mapped while the
-active table still holds it.
+in ``dv/tb/tests_reg_meet.cpp``, and the window_wait tests,
+window_warm_after_remap, window_timeout_irq and the two window_read tests are
+in ``dv/tb/tests_window_wait.cpp``.
+regs_meet_window_solver allows each memory window read 1,024 cycles, one
+spectrum at one beat a cycle, which is more than the longest waits that the
+interface document gives. Where the interface document gives no outcome, the
+tests assume that a second channel on a slot is looked for in the shadow, so a
+slot freed in the shadow can be mapped while the active table still holds it.
 
 No top-level test runs a counter to 2^32 - 1, so the unit testbench
 ``dv/unit/regs_edges/tb_qh_regs_edges.sv`` drives ``qh_ingest_clip``,
