@@ -28,10 +28,10 @@ module qh_mvu
   src_a_e src_a;
   src_b_e src_b;
   src_c_e src_c;
-  logic [VecColWidth-1:0] v_col;
-  logic [PairWidth-1:0] v_pair;
-  logic [VecColWidth-1:0] z_col;
-  logic [PairWidth-1:0] z_pair;
+  logic [VecColWidth-1:0] next_v_col;
+  logic [PairWidth-1:0] next_v_pair;
+  logic [VecColWidth-1:0] next_z_col;
+  logic [PairWidth-1:0] next_z_pair;
   mant_t scalar;
   mant_t [NumLanes-1:0] data;
   logic load_en;
@@ -105,10 +105,10 @@ module qh_mvu
       .src_a        (src_a),
       .src_b        (src_b),
       .src_c        (src_c),
-      .v_col        (v_col),
-      .v_pair       (v_pair),
-      .z_col        (z_col),
-      .z_pair       (z_pair),
+      .next_v_col   (next_v_col),
+      .next_v_pair  (next_v_pair),
+      .next_z_col   (next_z_col),
+      .next_z_pair  (next_z_pair),
       .scalar       (scalar),
       .data         (data),
       .load_en      (load_en),
@@ -140,11 +140,11 @@ module qh_mvu
   qh_mvu_file u_file (
       .clk        (clk),
       .rst_n      (rst_n),
-      .v_col      (v_col),
-      .v_pair     (v_pair),
+      .next_v_col (next_v_col),
+      .next_v_pair(next_v_pair),
       .v_data     (v_data),
-      .z_col      (z_col),
-      .z_pair     (z_pair),
+      .next_z_col (next_z_col),
+      .next_z_pair(next_z_pair),
       .z_data     (z_data),
       .load_en    (load_en),
       .load_to_z  (load_to_z),

@@ -7,12 +7,12 @@ module qh_mvu_file
     input logic clk,
     input logic rst_n,
 
-    // lane pair reads
-    input  logic  [VecColWidth-1:0] v_col,
-    input  logic  [  PairWidth-1:0] v_pair,
+    // lane pair reads, a cycle after the address
+    input  logic  [VecColWidth-1:0] next_v_col,
+    input  logic  [  PairWidth-1:0] next_v_pair,
     output mant_t [   NumLanes-1:0] v_data,
-    input  logic  [VecColWidth-1:0] z_col,
-    input  logic  [  PairWidth-1:0] z_pair,
+    input  logic  [VecColWidth-1:0] next_z_col,
+    input  logic  [  PairWidth-1:0] next_z_pair,
     output mant_t [   NumLanes-1:0] z_data,
 
     // load of four elements
@@ -127,6 +127,10 @@ module qh_mvu_file
   mant_t [VecCols-1:0][NumInputs-1:0] z_q;
   logic [VecCols-1:0][NumInputs-1:0][ElemShiftWidth-1:0] shift_q;
   logic [VecCols-1:0][MagWidth-1:0] mag_q;
+  logic [VecColWidth-1:0] v_col_q;
+  logic [PairWidth-1:0] v_pair_q;
+  logic [VecColWidth-1:0] z_col_q;
+  logic [PairWidth-1:0] z_pair_q;
 
   logic renorm1_q;
   logic renorm2_q;
@@ -144,24 +148,34 @@ module qh_mvu_file
   group_write_t z_write;
 
   // pair reads
+  // The read address is registered to keep the select off any path from an
+  // input port to an output port. The select reads the file as it stands, so
+  // a write in the previous cycle is seen as before.
+  always_ff @(posedge clk) begin
+    v_col_q  <= next_v_col;
+    v_pair_q <= next_v_pair;
+    z_col_q  <= next_z_col;
+    z_pair_q <= next_z_pair;
+  end
+
   // Without the V file, as in the reduced-size layout, v_data reads as zero.
-  assign v_data = HasVFile ? read_pair(v_q, v_col, v_pair) : '0;
-  assign z_data = read_pair(z_q, z_col, z_pair);
+  assign v_data = HasVFile ? read_pair(v_q, v_col_q, v_pair_q) : '0;
+  assign z_data = read_pair(z_q, z_col_q, z_pair_q);
 
   // renormalization puts the column's largest element in the top octave below 2^16
   always_comb begin
     elem_shift = '0;
     for (int p = 0; p < ElemPairs; p++) begin
-      if (z_pair == PairWidth'(p)) begin
+      if (z_pair_q == PairWidth'(p)) begin
         for (int lane = 0; lane < NumLanes; lane++) begin
-          elem_shift[lane] = shift_q[z_col][NumLanes*p+lane];
+          elem_shift[lane] = shift_q[z_col_q][NumLanes*p+lane];
         end
       end
     end
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_renorm
-    assign diff[lane] = diff_t'(mag_q[z_col]) - ColumnTopMag - diff_t'(elem_shift[lane]);
+    assign diff[lane] = diff_t'(mag_q[z_col_q]) - ColumnTopMag - diff_t'(elem_shift[lane]);
     assign settled[lane].re = settle(moved2_q[lane].re, moved2_q[lane].round);
     assign settled[lane].im = settle(moved2_q[lane].im, moved2_q[lane].round);
   end
@@ -178,8 +192,8 @@ module qh_mvu_file
 
   always_ff @(posedge clk) begin
     if (renorm_en) begin
-      renorm_col1_q  <= z_col;
-      renorm_pair1_q <= z_pair;
+      renorm_col1_q  <= z_col_q;
+      renorm_pair1_q <= z_pair_q;
       renorm_data1_q <= z_data;
       diff1_q        <= diff;
     end

@@ -29,10 +29,10 @@ module qh_mvu_seq
     output src_a_e                      src_a,
     output src_b_e                      src_b,
     output src_c_e                      src_c,
-    output logic      [VecColWidth-1:0] v_col,
-    output logic      [  PairWidth-1:0] v_pair,
-    output logic      [VecColWidth-1:0] z_col,
-    output logic      [  PairWidth-1:0] z_pair,
+    output logic      [VecColWidth-1:0] next_v_col,
+    output logic      [  PairWidth-1:0] next_v_pair,
+    output logic      [VecColWidth-1:0] next_z_col,
+    output logic      [  PairWidth-1:0] next_z_pair,
     output mant_t                       scalar,
     output mant_t     [   NumLanes-1:0] data,
 
@@ -65,6 +65,14 @@ module qh_mvu_seq
 
   typedef logic [VecCols-1:0][VecColWidth-1:0] col_list_t;
 
+  // file read address of a micro-op
+  typedef struct packed {
+    logic [VecColWidth-1:0] v_col;
+    logic [PairWidth-1:0]   v_pair;
+    logic [VecColWidth-1:0] z_col;
+    logic [PairWidth-1:0]   z_pair;
+  } read_address_t;
+
   seq_state_e state_q;
   // verilator lint_off UNUSEDSIGNAL
   // the mask is used up at the grant, as the column list and the touched columns
@@ -77,6 +85,19 @@ module qh_mvu_seq
   logic [VecColWidth-1:0] item_q;
   logic [PairWidth-1:0] pair_q;
   logic [RowWidth-1:0] row_q;
+
+  seq_state_e state_d;
+  vec_cmd_t cmd_d;
+  logic port_d;
+  logic started_d;
+  col_list_t list_d;
+  logic [VecColWidth-1:0] last_item_d;
+  logic [VecColWidth-1:0] item_d;
+  logic [PairWidth-1:0] pair_d;
+  logic [RowWidth-1:0] row_d;
+  read_address_t next_read;
+  logic [VecColWidth-1:0] next_col;
+  logic [PairWidth-1:0] next_chunk_pair;
 
   logic accept;
   logic take_port;
@@ -105,7 +126,6 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_last;
   logic [VecColWidth-1:0] col;
   logic [VecElemWidth-1:0] elem;
-  logic [PairWidth-1:0] chunk_pair;
 
   // mask to column list
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
@@ -255,92 +275,146 @@ module qh_mvu_seq
   assign matvec_done = state_q == SeqSettle && !renorm_busy;
   assign port = port_q;
 
-  always_ff @(posedge clk) begin
+  // next state
+  // Reset is applied here rather than in the flops, so that the read address
+  // sent to the file is the one of the state the flops will hold.
+  always_comb begin
+    state_d     = state_q;
+    cmd_d       = cmd_q;
+    port_d      = port_q;
+    started_d   = started_q;
+    item_d      = item_q;
+    pair_d      = pair_q;
+    row_d       = row_q;
+    last_item_d = last_item_q;
+    list_d      = list_q;
+    if (accept) begin
+      cmd_d = next_cmd;
+    end
+
     if (!rst_n) begin
-      state_q     <= SeqIdle;
-      port_q      <= 1'b0;
-      started_q   <= 1'b0;
-      item_q      <= '0;
-      pair_q      <= '0;
-      row_q       <= '0;
-      last_item_q <= '0;
-      list_q      <= '0;
+      state_d     = SeqIdle;
+      port_d      = 1'b0;
+      started_d   = 1'b0;
+      item_d      = '0;
+      pair_d      = '0;
+      row_d       = '0;
+      last_item_d = '0;
+      list_d      = '0;
+    end else if (accept) begin
+      state_d     = SeqRun;
+      port_d      = take_port;
+      started_d   = 1'b0;
+      item_d      = '0;
+      pair_d      = '0;
+      row_d       = '0;
+      last_item_d = next_last;
+      list_d      = next_list;
     end else begin
-      if (accept) begin
-        state_q     <= SeqRun;
-        port_q      <= take_port;
-        started_q   <= 1'b0;
-        item_q      <= '0;
-        pair_q      <= '0;
-        row_q       <= '0;
-        last_item_q <= next_last;
-        list_q      <= next_list;
-      end else begin
-        case (state_q)
-          SeqRun: begin
-            if (issue) begin
-              started_q <= 1'b1;
-              if (!item_end) begin
-                item_q <= item_q + 1'b1;
-              end else begin
-                item_q <= '0;
-                if (!pair_end) begin
-                  pair_q <= pair_q + 1'b1;
-                end else begin
-                  pair_q <= '0;
-                  row_q  <= row_q + 1'b1;
-                end
-              end
-              if (run_end && cmd_q.op == VecMatvec) begin
-                state_q <= SeqDrain;
-              end
-            end
-            if (read_step) begin
-              started_q <= 1'b1;
-              pair_q    <= pair_q + 1'b1;
-            end
-            if (cmd_done) begin
-              state_q <= SeqIdle;
-            end
-          end
-          SeqDrain: begin
-            if (!inflight) begin
-              state_q <= SeqRenorm;
-              item_q  <= '0;
-              pair_q  <= '0;
-            end
-          end
-          SeqRenorm: begin
-            if (pair_q != LastPair) begin
-              pair_q <= pair_q + 1'b1;
+      case (state_q)
+        SeqRun: begin
+          if (issue) begin
+            started_d = 1'b1;
+            if (!item_end) begin
+              item_d = item_q + 1'b1;
             end else begin
-              pair_q <= '0;
-              item_q <= item_q + 1'b1;
+              item_d = '0;
+              if (!pair_end) begin
+                pair_d = pair_q + 1'b1;
+              end else begin
+                pair_d = '0;
+                row_d  = row_q + 1'b1;
+              end
             end
-            if (renorm_end) begin
-              state_q <= SeqSettle;
+            if (run_end && cmd_q.op == VecMatvec) begin
+              state_d = SeqDrain;
             end
           end
-          SeqSettle: begin
-            if (cmd_done) begin
-              state_q <= SeqIdle;
-            end
+          if (read_step) begin
+            started_d = 1'b1;
+            pair_d    = pair_q + 1'b1;
           end
-          default: state_q <= SeqIdle;
-        endcase
-      end
+          if (cmd_done) begin
+            state_d = SeqIdle;
+          end
+        end
+        SeqDrain: begin
+          if (!inflight) begin
+            state_d = SeqRenorm;
+            item_d  = '0;
+            pair_d  = '0;
+          end
+        end
+        SeqRenorm: begin
+          if (pair_q != LastPair) begin
+            pair_d = pair_q + 1'b1;
+          end else begin
+            pair_d = '0;
+            item_d = item_q + 1'b1;
+          end
+          if (renorm_end) begin
+            state_d = SeqSettle;
+          end
+        end
+        SeqSettle: begin
+          if (cmd_done) begin
+            state_d = SeqIdle;
+          end
+        end
+        default: state_d = SeqIdle;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      cmd_q <= next_cmd;
+    state_q     <= state_d;
+    cmd_q       <= cmd_d;
+    port_q      <= port_d;
+    started_q   <= started_d;
+    item_q      <= item_d;
+    pair_q      <= pair_d;
+    row_q       <= row_d;
+    last_item_q <= last_item_d;
+    list_q      <= list_d;
+  end
+
+  // The files register the read address, so the address of the next cycle's
+  // micro-op is sent one cycle ahead.
+  assign next_col = list_d[item_d];
+  assign next_chunk_pair = {cmd_d.chunk[1:0], pair_d[1:0]};
+
+  always_comb begin
+    next_read = {next_col, pair_d, next_col, pair_d};
+    case (cmd_d.op)
+      VecDot: begin
+        next_read.v_col  = cmd_d.x_col[next_col];
+        next_read.v_pair = cmd_d.ext ? next_chunk_pair : pair_d;
+        next_read.z_col  = cmd_d.y_col[next_col];
+      end
+      VecAxpy: begin
+        next_read.v_col = cmd_d.x_col[next_col];
+        next_read.z_col = cmd_d.y_col[next_col];
+      end
+      VecXmq:  next_read.v_pair = next_chunk_pair;
+      VecRead: begin
+        next_read.v_col  = cmd_d.x_col[0];
+        next_read.v_pair = {cmd_d.chunk, pair_d[0]};
+      end
+      default: ;
+    endcase
+    if (state_d == SeqRenorm) begin
+      next_read.z_col  = next_col;
+      next_read.z_pair = pair_d;
     end
   end
+
+  assign next_v_col = next_read.v_col;
+  assign next_v_pair = next_read.v_pair;
+  assign next_z_col = next_read.z_col;
+  assign next_z_pair = next_read.z_pair;
 
   // micro-op fields
   assign col = list_q[item_q];
-  assign chunk_pair = {cmd_q.chunk[1:0], pair_q[1:0]};
   assign elem = {pair_q, 1'b0};
 
   always_comb begin
@@ -349,10 +423,6 @@ module qh_mvu_seq
     src_a = SrcAEntry;
     src_b = SrcBV;
     src_c = SrcCZero;
-    v_col = col;
-    v_pair = pair_q;
-    z_col = col;
-    z_pair = pair_q;
     scalar = cmd_q.scalar[col];
     data[0] = cmd_q.data[{pair_q[1:0], 1'b0}];
     data[1] = cmd_q.data[{pair_q[1:0], 1'b1}];
@@ -381,9 +451,6 @@ module qh_mvu_seq
       VecDot: begin
         src_a = cmd_q.x_in_z[col] ? SrcAZ : SrcAV;
         src_b = cmd_q.ext ? SrcBData : SrcBZ;
-        v_col = cmd_q.x_col[col];
-        v_pair = cmd_q.ext ? chunk_pair : pair_q;
-        z_col = cmd_q.y_col[col];
         meta.last = pair_q == pair_last;
         meta.final_op = meta.last && item_q == last_item_q;
         for (int lane = 0; lane < NumLanes; lane++) begin
@@ -396,8 +463,6 @@ module qh_mvu_seq
       VecAxpy: begin
         src_a = SrcAScalar;
         src_c = SrcCZ;
-        v_col = cmd_q.x_col[col];
-        z_col = cmd_q.y_col[col];
         meta.col = cmd_q.y_col[col];
         meta.last = 1'b1;
         meta.final_op = pair_q == LastPair && item_q == last_item_q;
@@ -415,7 +480,6 @@ module qh_mvu_seq
       VecXmq: begin
         src_a = SrcAScalar;
         src_c = SrcCData;
-        v_pair = chunk_pair;
         meta.tag = pair_q[TagWidth-1:0];
         meta.last = item_q == last_item_q;
         meta.final_op = meta.last && pair_q == LastChunkPair;
@@ -426,17 +490,8 @@ module qh_mvu_seq
           lane_ctl[lane].shift = cmd_q.shift[0];
         end
       end
-      VecRead: begin
-        v_col  = cmd_q.x_col[0];
-        v_pair = {cmd_q.chunk, pair_q[0]};
-      end
       default: ;
     endcase
-
-    if (state_q == SeqRenorm) begin
-      z_col  = col;
-      z_pair = pair_q;
-    end
 
     meta.valid = issue && !idle_slot;
     for (int lane = 0; lane < NumLanes; lane++) begin
