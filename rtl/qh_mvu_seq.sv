@@ -86,19 +86,6 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_q;
   logic [RowWidth-1:0] row_q;
 
-  seq_state_e state_d;
-  vec_cmd_t cmd_d;
-  logic port_d;
-  logic started_d;
-  col_list_t list_d;
-  logic [VecColWidth-1:0] last_item_d;
-  logic [VecColWidth-1:0] item_d;
-  logic [PairWidth-1:0] pair_d;
-  logic [RowWidth-1:0] row_d;
-  read_address_t next_read;
-  logic [VecColWidth-1:0] next_col;
-  logic [PairWidth-1:0] next_chunk_pair;
-
   logic accept;
   logic take_port;
   vec_cmd_t next_cmd;
@@ -126,6 +113,13 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_last;
   logic [VecColWidth-1:0] col;
   logic [VecElemWidth-1:0] elem;
+  logic step;
+  logic [VecColWidth-1:0] item_step;
+  logic [PairWidth-1:0] pair_step;
+  read_address_t accepted_read;
+  read_address_t stepped_read;
+  read_address_t held_read;
+  read_address_t next_read;
 
   // mask to column list
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
@@ -142,6 +136,35 @@ module qh_mvu_seq
       end
     end
     return list;
+  endfunction
+
+  // A renormalization reads Z at the matvec's own column and pair, which is
+  // the address a matvec micro-op already uses.
+  function automatic read_address_t read_address(
+      vec_op_e op, col_list_t x_col, col_list_t y_col, logic ext, logic [VecChunkWidth-1:0] chunk,
+      logic [VecColWidth-1:0] column, logic [PairWidth-1:0] pair);
+    read_address_t address;
+    logic [PairWidth-1:0] chunk_pair;
+    chunk_pair = {chunk[1:0], pair[1:0]};
+    address = {column, pair, column, pair};
+    case (op)
+      VecDot: begin
+        address.v_col  = x_col[column];
+        address.v_pair = ext ? chunk_pair : pair;
+        address.z_col  = y_col[column];
+      end
+      VecAxpy: begin
+        address.v_col = x_col[column];
+        address.z_col = y_col[column];
+      end
+      VecXmq:  address.v_pair = chunk_pair;
+      VecRead: begin
+        address.v_col  = x_col[0];
+        address.v_pair = {chunk, pair[0]};
+      end
+      default: ;
+    endcase
+    return address;
   endfunction
 
   // arbitration, mgs first
@@ -275,139 +298,123 @@ module qh_mvu_seq
   assign matvec_done = state_q == SeqSettle && !renorm_busy;
   assign port = port_q;
 
-  // next state
-  // Reset is applied here rather than in the flops, so that the read address
-  // sent to the file is the one of the state the flops will hold.
+  // item and pair after a step
   always_comb begin
-    state_d     = state_q;
-    cmd_d       = cmd_q;
-    port_d      = port_q;
-    started_d   = started_q;
-    item_d      = item_q;
-    pair_d      = pair_q;
-    row_d       = row_q;
-    last_item_d = last_item_q;
-    list_d      = list_q;
-    if (accept) begin
-      cmd_d = next_cmd;
-    end
+    item_step = item_q;
+    pair_step = pair_q;
+    case (state_q)
+      SeqRun: begin
+        if (cmd_q.op == VecRead) begin
+          pair_step = pair_q + 1'b1;
+        end else if (!item_end) begin
+          item_step = item_q + 1'b1;
+        end else begin
+          item_step = '0;
+          pair_step = pair_end ? '0 : pair_q + 1'b1;
+        end
+      end
+      SeqDrain: begin
+        item_step = '0;
+        pair_step = '0;
+      end
+      SeqRenorm: begin
+        if (pair_q != LastPair) begin
+          pair_step = pair_q + 1'b1;
+        end else begin
+          pair_step = '0;
+          item_step = item_q + 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
 
+  assign step = (state_q == SeqRun && (issue || read_step)) || (state_q == SeqDrain && !inflight)
+      || state_q == SeqRenorm;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_d     = SeqIdle;
-      port_d      = 1'b0;
-      started_d   = 1'b0;
-      item_d      = '0;
-      pair_d      = '0;
-      row_d       = '0;
-      last_item_d = '0;
-      list_d      = '0;
-    end else if (accept) begin
-      state_d     = SeqRun;
-      port_d      = take_port;
-      started_d   = 1'b0;
-      item_d      = '0;
-      pair_d      = '0;
-      row_d       = '0;
-      last_item_d = next_last;
-      list_d      = next_list;
+      state_q     <= SeqIdle;
+      port_q      <= 1'b0;
+      started_q   <= 1'b0;
+      item_q      <= '0;
+      pair_q      <= '0;
+      row_q       <= '0;
+      last_item_q <= '0;
+      list_q      <= '0;
     end else begin
-      case (state_q)
-        SeqRun: begin
-          if (issue) begin
-            started_d = 1'b1;
-            if (!item_end) begin
-              item_d = item_q + 1'b1;
-            end else begin
-              item_d = '0;
-              if (!pair_end) begin
-                pair_d = pair_q + 1'b1;
-              end else begin
-                pair_d = '0;
-                row_d  = row_q + 1'b1;
+      if (accept) begin
+        state_q     <= SeqRun;
+        port_q      <= take_port;
+        started_q   <= 1'b0;
+        item_q      <= '0;
+        pair_q      <= '0;
+        row_q       <= '0;
+        last_item_q <= next_last;
+        list_q      <= next_list;
+      end else begin
+        if (step) begin
+          item_q <= item_step;
+          pair_q <= pair_step;
+        end
+        case (state_q)
+          SeqRun: begin
+            if (issue) begin
+              started_q <= 1'b1;
+              if (pair_end) begin
+                row_q <= row_q + 1'b1;
+              end
+              if (run_end && cmd_q.op == VecMatvec) begin
+                state_q <= SeqDrain;
               end
             end
-            if (run_end && cmd_q.op == VecMatvec) begin
-              state_d = SeqDrain;
+            if (read_step) begin
+              started_q <= 1'b1;
+            end
+            if (cmd_done) begin
+              state_q <= SeqIdle;
             end
           end
-          if (read_step) begin
-            started_d = 1'b1;
-            pair_d    = pair_q + 1'b1;
+          SeqDrain: begin
+            if (!inflight) begin
+              state_q <= SeqRenorm;
+            end
           end
-          if (cmd_done) begin
-            state_d = SeqIdle;
+          SeqRenorm: begin
+            if (renorm_end) begin
+              state_q <= SeqSettle;
+            end
           end
-        end
-        SeqDrain: begin
-          if (!inflight) begin
-            state_d = SeqRenorm;
-            item_d  = '0;
-            pair_d  = '0;
+          SeqSettle: begin
+            if (cmd_done) begin
+              state_q <= SeqIdle;
+            end
           end
-        end
-        SeqRenorm: begin
-          if (pair_q != LastPair) begin
-            pair_d = pair_q + 1'b1;
-          end else begin
-            pair_d = '0;
-            item_d = item_q + 1'b1;
-          end
-          if (renorm_end) begin
-            state_d = SeqSettle;
-          end
-        end
-        SeqSettle: begin
-          if (cmd_done) begin
-            state_d = SeqIdle;
-          end
-        end
-        default: state_d = SeqIdle;
-      endcase
+          default: state_q <= SeqIdle;
+        endcase
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    state_q     <= state_d;
-    cmd_q       <= cmd_d;
-    port_q      <= port_d;
-    started_q   <= started_d;
-    item_q      <= item_d;
-    pair_q      <= pair_d;
-    row_q       <= row_d;
-    last_item_q <= last_item_d;
-    list_q      <= list_d;
-  end
-
-  // The files register the read address, so the address of the next cycle's
-  // micro-op is sent one cycle ahead.
-  assign next_col = list_d[item_d];
-  assign next_chunk_pair = {cmd_d.chunk[1:0], pair_d[1:0]};
-
-  always_comb begin
-    next_read = {next_col, pair_d, next_col, pair_d};
-    case (cmd_d.op)
-      VecDot: begin
-        next_read.v_col  = cmd_d.x_col[next_col];
-        next_read.v_pair = cmd_d.ext ? next_chunk_pair : pair_d;
-        next_read.z_col  = cmd_d.y_col[next_col];
-      end
-      VecAxpy: begin
-        next_read.v_col = cmd_d.x_col[next_col];
-        next_read.z_col = cmd_d.y_col[next_col];
-      end
-      VecXmq:  next_read.v_pair = next_chunk_pair;
-      VecRead: begin
-        next_read.v_col  = cmd_d.x_col[0];
-        next_read.v_pair = {cmd_d.chunk, pair_d[0]};
-      end
-      default: ;
-    endcase
-    if (state_d == SeqRenorm) begin
-      next_read.z_col  = next_col;
-      next_read.z_pair = pair_d;
+    if (accept) begin
+      cmd_q <= next_cmd;
     end
   end
 
+  // The files register the read address, so the address of the next cycle's
+  // micro-op is sent a cycle ahead. Each candidate is formed from flops or
+  // from the command ports, and the late accept and step pick one of them.
+  assign accepted_read = read_address(
+      next_cmd.op, next_cmd.x_col, next_cmd.y_col, next_cmd.ext, next_cmd.chunk, next_list[0], '0
+  );
+  assign stepped_read = read_address(
+      cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, list_q[item_step], pair_step
+  );
+  assign held_read = read_address(
+      cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, col, pair_q
+  );
+  assign next_read = accept ? accepted_read : step ? stepped_read : held_read;
   assign next_v_col = next_read.v_col;
   assign next_v_pair = next_read.v_pair;
   assign next_z_col = next_read.z_col;
