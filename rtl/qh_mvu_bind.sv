@@ -19,5 +19,19 @@ bind qh_mvu qh_mvu_checker u_checker (
     .load_en       (load_en),
     .load_to_z     (load_to_z),
     .norm_valid    (norm_valid),
-    .renorm_busy   (renorm_busy)
+    .renorm_busy   (renorm_busy),
+    .issue         (u_seq.issue),
+    .read_step     (read_step),
+    .renorm_en     (renorm_en),
+    .seq_op        (u_seq.cmd_q.op),
+    .seq_x_col     (u_seq.cmd_q.x_col),
+    .seq_y_col     (u_seq.cmd_q.y_col),
+    .seq_ext       (u_seq.cmd_q.ext),
+    .seq_chunk     (u_seq.cmd_q.chunk),
+    .seq_col       (u_seq.col),
+    .seq_pair      (u_seq.pair_q),
+    .file_v_col    (u_file.v_col_q),
+    .file_v_pair   (u_file.v_pair_q),
+    .file_z_col    (u_file.z_col_q),
+    .file_z_pair   (u_file.z_pair_q)
 );

@@ -22,7 +22,23 @@ module qh_mvu_checker
     input logic         load_en,
     input logic         load_to_z,
     input logic         norm_valid,
-    input logic         renorm_busy
+    input logic         renorm_busy,
+
+    // file read addresses against the micro-op
+    input logic                                         issue,
+    input logic                                         read_step,
+    input logic                                         renorm_en,
+    input vec_op_e                                      seq_op,
+    input logic    [      VecCols-1:0][VecColWidth-1:0] seq_x_col,
+    input logic    [      VecCols-1:0][VecColWidth-1:0] seq_y_col,
+    input logic                                         seq_ext,
+    input logic    [VecChunkWidth-1:0]                  seq_chunk,
+    input logic    [  VecColWidth-1:0]                  seq_col,
+    input logic    [    PairWidth-1:0]                  seq_pair,
+    input logic    [  VecColWidth-1:0]                  file_v_col,
+    input logic    [    PairWidth-1:0]                  file_v_pair,
+    input logic    [  VecColWidth-1:0]                  file_z_col,
+    input logic    [    PairWidth-1:0]                  file_z_pair
 );
 
   localparam int unsigned OutstandingWidth = 3;
@@ -36,6 +52,9 @@ module qh_mvu_checker
   logic [MatvecCountWidth-1:0] matvec_cycles_q;
   logic mgs_cmd_ok;
   logic proj_cmd_ok;
+  logic [VecColWidth-1:0] expected_v_col;
+  logic [PairWidth-1:0] expected_v_pair;
+  logic [VecColWidth-1:0] expected_z_col;
 
   function automatic logic answers(vec_op_e op);
     return op == VecDot || op == VecXmq || op == VecRead || op == VecMatvec;
@@ -80,6 +99,30 @@ module qh_mvu_checker
 
   assign mgs_cmd_ok  = legal(mgs_cmd);
   assign proj_cmd_ok = legal(proj_cmd);
+
+  // address of the present micro-op
+  always_comb begin
+    expected_v_col  = seq_col;
+    expected_v_pair = seq_pair;
+    expected_z_col  = seq_col;
+    case (seq_op)
+      VecDot: begin
+        expected_v_col  = seq_x_col[seq_col];
+        expected_v_pair = seq_ext ? {seq_chunk[1:0], seq_pair[1:0]} : seq_pair;
+        expected_z_col  = seq_y_col[seq_col];
+      end
+      VecAxpy: begin
+        expected_v_col = seq_x_col[seq_col];
+        expected_z_col = seq_y_col[seq_col];
+      end
+      VecXmq:  expected_v_pair = {seq_chunk[1:0], seq_pair[1:0]};
+      VecRead: begin
+        expected_v_col  = seq_x_col[0];
+        expected_v_pair = {seq_chunk, seq_pair[0]};
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -148,6 +191,15 @@ module qh_mvu_checker
   // matvec isolation and bound
   a_matvec_alone :
   assert property (@(posedge clk) disable iff (!rst_n) norm_valid || renorm_busy |-> matvec_active && !pair_en);
+  // The files register the address sent a cycle ahead, which must be the
+  // address of the micro-op that uses the read.
+  a_v_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n) issue || read_step |->
+      file_v_col == expected_v_col && file_v_pair == expected_v_pair);
+  a_z_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n) issue || renorm_en |->
+      file_z_col == expected_z_col && file_z_pair == seq_pair);
+
   a_matvec_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) matvec_cycles_q < MatvecCountWidth'(MatvecLimit));
 
