@@ -116,7 +116,8 @@ module qh_mvu_seq
   logic step;
   logic [VecColWidth-1:0] item_step;
   logic [PairWidth-1:0] pair_step;
-  read_address_t accepted_read;
+  logic [NumLanes-1:0][VecColWidth-1:0] first_col;
+  read_address_t [NumLanes-1:0] port_read;
   read_address_t stepped_read;
   read_address_t held_read;
   read_address_t next_read;
@@ -404,17 +405,33 @@ module qh_mvu_seq
 
   // The files register the read address, so the address of the next cycle's
   // micro-op is sent a cycle ahead. Each candidate is formed from flops or
-  // from the command ports, and the late accept and step pick one of them.
-  assign accepted_read = read_address(
-      next_cmd.op, next_cmd.x_col, next_cmd.y_col, next_cmd.ext, next_cmd.chunk, next_list[0], '0
-  );
+  // from one command port, and the late port choice, accept and step pick one
+  // of them.
+  for (genvar p = 0; p < NumLanes; p++) begin : g_port_read
+    always_comb begin
+      first_col[p] = cmd[p].x_col[0];
+      if (!(cmd[p].op inside {VecScale, VecLoad, VecRead})) begin
+        first_col[p] = '0;
+        for (int c = VecCols - 1; c >= 0; c--) begin
+          if (cmd[p].mask[c]) begin
+            first_col[p] = VecColWidth'(c);
+          end
+        end
+      end
+    end
+
+    assign port_read[p] = read_address(
+        cmd[p].op, cmd[p].x_col, cmd[p].y_col, cmd[p].ext, cmd[p].chunk, first_col[p], '0
+    );
+  end
+
   assign stepped_read = read_address(
       cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, list_q[item_step], pair_step
   );
   assign held_read = read_address(
       cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, col, pair_q
   );
-  assign next_read = accept ? accepted_read : step ? stepped_read : held_read;
+  assign next_read = accept ? port_read[take_port] : step ? stepped_read : held_read;
   assign next_v_col = next_read.v_col;
   assign next_v_pair = next_read.v_pair;
   assign next_z_col = next_read.z_col;
