@@ -199,9 +199,13 @@ has one write port of four elements. Loads, axpy and scale results,
 normalized matvec elements and renormalized pairs all use it, and a load
 waits while a pair result is written to the same file. The lanes read one
 element pair from each file per cycle through a one-hot select of column and
-pair. The ``HasVFile`` parameter of ``qh_mvu_file`` (1 by default) leaves the
-V file out of the reduced-size layout only (synthesis document, section
-Reduced sizes).
+pair. Both read addresses are registered in ``qh_mvu_file``, and the
+sequencer sends the address of the next cycle's micro-op a cycle ahead. The
+select starts at that register and reads the file as it stands, so a read
+sees a write of the previous cycle and the register adds no cycle. The
+``HasVFile`` parameter of ``qh_mvu_file`` (1 by default) leaves the V file
+out of the reduced-size layout only (synthesis document, section Reduced
+sizes).
 
 Matvec
 ~~~~~~
@@ -399,8 +403,9 @@ Checkers
 the three units. They assert quiet outputs during reset, the request and grant
 rules of every port, command legality and one answer per answering command,
 triangle rows in range and only during a matvec, a bounded matvec, one writer
-per vector file, one host read at a time, a remap clearing the warm start, no
-warm-start write once the slot's generation has changed, the lock covering
+per vector file, a registered file read address equal to the address of the
+micro-op that uses it, one host read at a time, a remap clearing the warm
+start, no warm-start write once the slot's generation has changed, the lock covering
 every quiescent read and released before the commit, a single commit per solve
 and a rank equal to the population count of the mask.
 

@@ -169,7 +169,7 @@ sched    12,180  1,545      +245          +12
 regs     56,517  8,299      +346          +12
 dma      10,304  1,499      +236          +7
 ingest   49,737  7,835      +291          -0.2
-mvu      83,227  11,917     +278          +24
+mvu      83,598  11,946     +198          +24
 mgs      24,509  8,616      +213          -7
 proj     42,342  5,343      +233          +23
 ======== ======= ========== ============= ============
@@ -259,10 +259,17 @@ wrap the rounding constant at a shift of 28, so every shift rounds half up,
 and the logic of the ``qh_mvu`` own row (operand select, micro-op tags,
 result stage, write back and answers) moved unchanged into
 ``qh_mvu_datapath``, which leaves ``qh_mvu`` as wiring. The product shift is
-no longer among the ten worst endpoints. The worst path now runs from the
+no longer among the ten worst endpoints. The worst path then ran from the
 sequencer's ``u_seq.item_q`` through the read select of the vector files and
 the operand select into the Booth recoding of a lane
 (``g_lane[1].u_lane.b_im1_q``, +278 ps).
+
+The read address of the vector files is now registered in ``qh_mvu_file``
+(section Results), so that path starts at the address flop. The unit table
+gives the run on that RTL, whose worst path is the complex sum of a lane
+(``g_lane[0].u_lane.scaled3_q`` to ``complex4_q``, +198.3 ps). A run of the
+RTL before the address change, beside it in the same flow, gave 82,881 cells
+and +202.5 ps on the same lane path.
 
 Hold failures
 -------------
@@ -397,16 +404,19 @@ qh_acm      128,421 ``acm_ctrl`` (17,792),         the entry registers its opera
 qh_mvu      83,227  ``mvu_lane`` (13,157, one of   ``qh_mvu`` itself is only wiring. The
                     2), ``mvu_file_reduced``       lanes register their operands, so the MAC
                     (25,022, the Z file of         pipeline lies whole in the lane run. The
-                    ``mvu_file`` alone),           operand path from the sequencer through
-                    ``mvu_datapath`` (6,713),      the read select of the vector files and
-                    ``mvu_seq`` (4,136),           the operand select in ``mvu_datapath``
-                    ``mvu_tri`` (3,702),           into those registers is split between
-                    ``mvu_norm`` (1,510)           four runs. So are ``inflight`` and
+                    ``mvu_file`` alone),           operand path from the file's registered
+                    ``mvu_datapath`` (6,713),      read address through the read select of
+                    ``mvu_seq`` (4,136),           the vector files and the operand select
+                    ``mvu_tri`` (3,702),           in ``mvu_datapath`` into those registers
+                    ``mvu_norm`` (1,510)           is split between three runs, and the
+                                                   sequencer's next address into that
+                                                   register between two. So are
+                                                   ``inflight`` and
                                                    ``load_blocked``, which the datapath
                                                    forms from the state of the other
                                                    sub-units and the sequencer uses to
                                                    start a command. ``mvu_file`` holds the
-                                                   V and Z files (9,932 flops) and has no
+                                                   V and Z files (9,944 flops) and has no
                                                    sub-module. The Z file keeps its full
                                                    read select, write decode and
                                                    renormalization in the run, and the V
@@ -475,7 +485,9 @@ through the coefficient adder into ``coef_q``. The reduced design has 14.5 ps
 more slack on it, with the sum written into 4 beams instead of 8. In
 ``mvu_file`` the worst path runs from ``z_col`` through the read select of
 the Z file to ``z_data``. The reduced design keeps that select whole and has
-9.2 ps less slack on it.
+9.2 ps less slack on it. The ``mvu_file`` figures of this section were taken
+before the read address was registered, and section Results gives those of
+the present RTL.
 
 The paths that get shorter are the selects and write decoders over the
 entries left out. A select over N entries has log2 N levels of 2:1
@@ -631,9 +643,43 @@ the read select of the Z file to the ``z_data[48]`` output port. The path is
 combinational from port to port, so the sub-unit's 500 ps input and output
 delays leave it 667 ps, and ``z_col[1]`` fans out to 16 select gates through
 two placement buffers and an AND3 cell of 112 ps. The same select is whole in
-the full unit, so the full ``mvu_file`` would miss the same way. A fix must
-take a register onto the path, on the select or on ``z_data`` with the lanes'
-operand registers moved a cycle, and that has not been made.
+the full unit, so the full ``mvu_file`` would miss the same way.
+
+The read addresses of both files are now registered in ``qh_mvu_file``
+(``z_col_q``, ``z_pair_q``, ``v_col_q`` and ``v_pair_q``), and ``qh_mvu_seq``
+sends the address of the next cycle's micro-op. The select therefore starts
+at a flop, and the shift and magnitude lookups of the renormalization use the
+same registered address, which leaves the file with no path from an input
+port to an output port. The select still reads the file as it stands, so the
+cycle counts and every result are those of the combinational read. The
+sequencer forms candidate addresses for a command accepted from either port,
+for a step and for a held micro-op, each from flops or from one command port,
+and the port choice, the accept and the step select one of them last. The
+synthesis runs on the new RTL give these figures.
+
+=================== ======= ======== ======= =============================================
+design              cells   setup WC hold BC worst setup path
+                            (ps)     (ps)
+=================== ======= ======== ======= =============================================
+mvu_file            44,498  +454.4   +12.1   ``z_col_q[1]`` through the Z select to
+                                             ``z_data[32]``
+mvu_file_reduced    25,071  +479.5   +12.1   ``z_pair_q[3]`` through the Z select to
+                                             ``z_data[39]``
+mvu_seq             4,263   +140.0   +17.4   ``pend_v[2]`` through the hazard and issue
+                                             decode and the address select to
+                                             ``next_v_pair[1]``
+=================== ======= ======== ======= =============================================
+
+The worst hold path of both file designs runs from a read address input port
+(``next_v_col`` in ``mvu_file``, ``next_z_col`` in ``mvu_file_reduced``)
+straight into its address flop, against +23.9 ps before. On the RTL before the change ``mvu_seq`` gave +222.7 ps,
+from ``pend_z[1]`` to ``gnt[0]``, so the new address select takes 83 ps of
+the sequencer's port-to-port margin. A first version that formed the address
+from the whole next state gave +39.9 ps, from ``pend_z`` through the hazard,
+issue and accept decode and the column lookups to ``next_v_col``. The second
+layout of ``mvu_file_reduced`` on the new RTL has not been run, so the layout
+table gives the first, and the ``qh_mvu_seq`` layout in the table is that of
+the RTL before the change.
 
 ``qh_mgs`` missed hold at BC in its first attempt by 1.8 ps from
 ``u_ctrl.u_cmd.store_wdata[4]`` to the write data of its Q-store macro, and by

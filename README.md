@@ -117,7 +117,8 @@ clock tree's insertion delay at both ends as on the chip. Twenty-five
 designs have been laid out with this SDC, and twenty-four meet every criterion
 (synthesis document, section Results). `mvu_file_reduced` misses setup at WC by 14.0 ps on the
 read select of its Z file, a combinational path from its `z_col` input to its
-`z_data` output that needs a register. `wstore_ram`, `wstore_row`,
+`z_data` output. The read address is now registered, and the layouts of
+`mvu_file_reduced` and `mvu_seq` on that RTL are pending. `wstore_ram`, `wstore_row`,
 `wstore_host` and `wstore_stage` have not been routed (known-issues list,
 section Checks not run or not in CI), so the block is not yet a release
 (VERSION reads 0.9), and `make -C syn pnr-report` fails until every design of
