@@ -29,10 +29,10 @@ module qh_mvu_seq
     output src_a_e                      src_a,
     output src_b_e                      src_b,
     output src_c_e                      src_c,
-    output logic      [VecColWidth-1:0] v_col,
-    output logic      [  PairWidth-1:0] v_pair,
-    output logic      [VecColWidth-1:0] z_col,
-    output logic      [  PairWidth-1:0] z_pair,
+    output logic      [VecColWidth-1:0] next_v_col,
+    output logic      [  PairWidth-1:0] next_v_pair,
+    output logic      [VecColWidth-1:0] next_z_col,
+    output logic      [  PairWidth-1:0] next_z_pair,
     output mant_t                       scalar,
     output mant_t     [   NumLanes-1:0] data,
 
@@ -64,6 +64,14 @@ module qh_mvu_seq
   } seq_state_e;
 
   typedef logic [VecCols-1:0][VecColWidth-1:0] col_list_t;
+
+  // file read address of a micro-op
+  typedef struct packed {
+    logic [VecColWidth-1:0] v_col;
+    logic [PairWidth-1:0]   v_pair;
+    logic [VecColWidth-1:0] z_col;
+    logic [PairWidth-1:0]   z_pair;
+  } read_address_t;
 
   seq_state_e state_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -105,7 +113,14 @@ module qh_mvu_seq
   logic [PairWidth-1:0] pair_last;
   logic [VecColWidth-1:0] col;
   logic [VecElemWidth-1:0] elem;
-  logic [PairWidth-1:0] chunk_pair;
+  logic step;
+  logic [VecColWidth-1:0] item_step;
+  logic [PairWidth-1:0] pair_step;
+  logic [NumLanes-1:0][VecColWidth-1:0] first_col;
+  read_address_t [NumLanes-1:0] port_read;
+  read_address_t stepped_read;
+  read_address_t held_read;
+  read_address_t next_read;
 
   // mask to column list
   function automatic col_list_t list_of(col_mask_t mask, output logic [VecColWidth-1:0] last);
@@ -122,6 +137,35 @@ module qh_mvu_seq
       end
     end
     return list;
+  endfunction
+
+  // A renormalization reads Z at the matvec's own column and pair, which is
+  // the address a matvec micro-op already uses.
+  function automatic read_address_t read_address(
+      vec_op_e op, col_list_t x_col, col_list_t y_col, logic ext, logic [VecChunkWidth-1:0] chunk,
+      logic [VecColWidth-1:0] column, logic [PairWidth-1:0] pair);
+    read_address_t address;
+    logic [PairWidth-1:0] chunk_pair;
+    chunk_pair = {chunk[1:0], pair[1:0]};
+    address = {column, pair, column, pair};
+    case (op)
+      VecDot: begin
+        address.v_col  = x_col[column];
+        address.v_pair = ext ? chunk_pair : pair;
+        address.z_col  = y_col[column];
+      end
+      VecAxpy: begin
+        address.v_col = x_col[column];
+        address.z_col = y_col[column];
+      end
+      VecXmq:  address.v_pair = chunk_pair;
+      VecRead: begin
+        address.v_col  = x_col[0];
+        address.v_pair = {chunk, pair[0]};
+      end
+      default: ;
+    endcase
+    return address;
   endfunction
 
   // arbitration, mgs first
@@ -255,6 +299,40 @@ module qh_mvu_seq
   assign matvec_done = state_q == SeqSettle && !renorm_busy;
   assign port = port_q;
 
+  // item and pair after a step
+  always_comb begin
+    item_step = item_q;
+    pair_step = pair_q;
+    case (state_q)
+      SeqRun: begin
+        if (cmd_q.op == VecRead) begin
+          pair_step = pair_q + 1'b1;
+        end else if (!item_end) begin
+          item_step = item_q + 1'b1;
+        end else begin
+          item_step = '0;
+          pair_step = pair_end ? '0 : pair_q + 1'b1;
+        end
+      end
+      SeqDrain: begin
+        item_step = '0;
+        pair_step = '0;
+      end
+      SeqRenorm: begin
+        if (pair_q != LastPair) begin
+          pair_step = pair_q + 1'b1;
+        end else begin
+          pair_step = '0;
+          item_step = item_q + 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign step = (state_q == SeqRun && (issue || read_step)) || (state_q == SeqDrain && !inflight)
+      || state_q == SeqRenorm;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q     <= SeqIdle;
@@ -276,20 +354,16 @@ module qh_mvu_seq
         last_item_q <= next_last;
         list_q      <= next_list;
       end else begin
+        if (step) begin
+          item_q <= item_step;
+          pair_q <= pair_step;
+        end
         case (state_q)
           SeqRun: begin
             if (issue) begin
               started_q <= 1'b1;
-              if (!item_end) begin
-                item_q <= item_q + 1'b1;
-              end else begin
-                item_q <= '0;
-                if (!pair_end) begin
-                  pair_q <= pair_q + 1'b1;
-                end else begin
-                  pair_q <= '0;
-                  row_q  <= row_q + 1'b1;
-                end
+              if (pair_end) begin
+                row_q <= row_q + 1'b1;
               end
               if (run_end && cmd_q.op == VecMatvec) begin
                 state_q <= SeqDrain;
@@ -297,7 +371,6 @@ module qh_mvu_seq
             end
             if (read_step) begin
               started_q <= 1'b1;
-              pair_q    <= pair_q + 1'b1;
             end
             if (cmd_done) begin
               state_q <= SeqIdle;
@@ -306,17 +379,9 @@ module qh_mvu_seq
           SeqDrain: begin
             if (!inflight) begin
               state_q <= SeqRenorm;
-              item_q  <= '0;
-              pair_q  <= '0;
             end
           end
           SeqRenorm: begin
-            if (pair_q != LastPair) begin
-              pair_q <= pair_q + 1'b1;
-            end else begin
-              pair_q <= '0;
-              item_q <= item_q + 1'b1;
-            end
             if (renorm_end) begin
               state_q <= SeqSettle;
             end
@@ -338,9 +403,42 @@ module qh_mvu_seq
     end
   end
 
+  // The files register the read address, so the address of the next cycle's
+  // micro-op is sent a cycle ahead. Each candidate is formed from flops or
+  // from one command port, and the late port choice, accept and step pick one
+  // of them.
+  for (genvar p = 0; p < NumLanes; p++) begin : g_port_read
+    always_comb begin
+      first_col[p] = cmd[p].x_col[0];
+      if (!(cmd[p].op inside {VecScale, VecLoad, VecRead})) begin
+        first_col[p] = '0;
+        for (int c = VecCols - 1; c >= 0; c--) begin
+          if (cmd[p].mask[c]) begin
+            first_col[p] = VecColWidth'(c);
+          end
+        end
+      end
+    end
+
+    assign port_read[p] = read_address(
+        cmd[p].op, cmd[p].x_col, cmd[p].y_col, cmd[p].ext, cmd[p].chunk, first_col[p], '0
+    );
+  end
+
+  assign stepped_read = read_address(
+      cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, list_q[item_step], pair_step
+  );
+  assign held_read = read_address(
+      cmd_q.op, cmd_q.x_col, cmd_q.y_col, cmd_q.ext, cmd_q.chunk, col, pair_q
+  );
+  assign next_read = accept ? port_read[take_port] : step ? stepped_read : held_read;
+  assign next_v_col = next_read.v_col;
+  assign next_v_pair = next_read.v_pair;
+  assign next_z_col = next_read.z_col;
+  assign next_z_pair = next_read.z_pair;
+
   // micro-op fields
   assign col = list_q[item_q];
-  assign chunk_pair = {cmd_q.chunk[1:0], pair_q[1:0]};
   assign elem = {pair_q, 1'b0};
 
   always_comb begin
@@ -349,10 +447,6 @@ module qh_mvu_seq
     src_a = SrcAEntry;
     src_b = SrcBV;
     src_c = SrcCZero;
-    v_col = col;
-    v_pair = pair_q;
-    z_col = col;
-    z_pair = pair_q;
     scalar = cmd_q.scalar[col];
     data[0] = cmd_q.data[{pair_q[1:0], 1'b0}];
     data[1] = cmd_q.data[{pair_q[1:0], 1'b1}];
@@ -381,9 +475,6 @@ module qh_mvu_seq
       VecDot: begin
         src_a = cmd_q.x_in_z[col] ? SrcAZ : SrcAV;
         src_b = cmd_q.ext ? SrcBData : SrcBZ;
-        v_col = cmd_q.x_col[col];
-        v_pair = cmd_q.ext ? chunk_pair : pair_q;
-        z_col = cmd_q.y_col[col];
         meta.last = pair_q == pair_last;
         meta.final_op = meta.last && item_q == last_item_q;
         for (int lane = 0; lane < NumLanes; lane++) begin
@@ -396,8 +487,6 @@ module qh_mvu_seq
       VecAxpy: begin
         src_a = SrcAScalar;
         src_c = SrcCZ;
-        v_col = cmd_q.x_col[col];
-        z_col = cmd_q.y_col[col];
         meta.col = cmd_q.y_col[col];
         meta.last = 1'b1;
         meta.final_op = pair_q == LastPair && item_q == last_item_q;
@@ -415,7 +504,6 @@ module qh_mvu_seq
       VecXmq: begin
         src_a = SrcAScalar;
         src_c = SrcCData;
-        v_pair = chunk_pair;
         meta.tag = pair_q[TagWidth-1:0];
         meta.last = item_q == last_item_q;
         meta.final_op = meta.last && pair_q == LastChunkPair;
@@ -426,17 +514,8 @@ module qh_mvu_seq
           lane_ctl[lane].shift = cmd_q.shift[0];
         end
       end
-      VecRead: begin
-        v_col  = cmd_q.x_col[0];
-        v_pair = {cmd_q.chunk, pair_q[0]};
-      end
       default: ;
     endcase
-
-    if (state_q == SeqRenorm) begin
-      z_col  = col;
-      z_pair = pair_q;
-    end
 
     meta.valid = issue && !idle_slot;
     for (int lane = 0; lane < NumLanes; lane++) begin
