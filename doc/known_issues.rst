@@ -90,9 +90,14 @@ Checks not run or not in CI
          together, every path into a macro meets setup, and one port-to-port
          path from the ``loaded`` inputs through the 256:1 select to
          ``wproj.lock_loaded`` misses by an estimated 198.3 ps. That select
-         is now registered inside ``qh_wstore_ram``, so the path ends at a
-         flop, and the layout on this RTL is pending. It has not been
-         routed, and its best figure is the -77.6 ps estimate.
+         is now registered inside ``qh_wstore_ram``. In the third attempt,
+         on that RTL, global routing passes with an estimated setup slack at
+         WC of -28.2 ps, on the projector's read select from the
+         ``q_rvalid_beat`` flop to a ``wproj.q_rdata`` output, and detailed
+         routing, which took 14.1 GB within three minutes, was stopped for
+         memory. It has not been routed, and its best figure is the -28.2 ps
+         estimate. The fix proposed in the synthesis document (section
+         Results) has not been made.
        * ``wstore_stage`` reached detailed routing in its first attempt and
          was stopped by the out-of-memory killer at 14.4 GB. Its pins now sit
          one track apart on a die of about a quarter of the area, and on that

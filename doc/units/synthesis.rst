@@ -901,10 +901,27 @@ Both worst setup paths run from an input port to an output port through the
 arbitration, which the change does not touch, and differ only in buffering.
 The timing script lists only the ten worst endpoints, so the select and the
 port were reported with ``report_checks -from [get_ports loaded*]`` and
-``-to [get_ports wproj.lock_loaded]`` on the same netlists. The sub-unit has
-not been laid out on this RTL. ``syn/wstore_ram_pins.tcl`` still keeps
-``wproj.lock_loaded`` on the bottom edge with the arbitration ports. A port
-driven by a flop does not need that, and the list was left as it was.
+``-to [get_ports wproj.lock_loaded]`` on the same netlists.
+``syn/wstore_ram_pins.tcl`` still keeps ``wproj.lock_loaded`` on the bottom
+edge with the arbitration ports. A port driven by a flop does not need that,
+and the list was left as it was.
+
+The third attempt, on this RTL, passed placement, clock tree synthesis and
+global routing. After global routing the estimated setup slack at WC is
+-28.2 ps (total -52.4 ps), and the one hold violation is -0.2 ps, from the
+``stage_rows[4616]`` input to the write data of a quiescent macro, which the
+router's repair has not yet seen. The failing setup path is the projector's
+read select, from the ``q_rvalid_beat[0]`` flop through five buffers of its
+fan-out to 1,472 select gates, a NAND2, two wire buffers, the select and a
+wire buffer to the ``wproj.q_rdata[745]`` output. The flop's clock arrives
+556 ps after the source and the macros' 411 ps after, because the clock tree
+spans the 850 um die. Detailed routing started beside two other layouts, took
+14.1 GB within three minutes, before its first iteration, and was stopped so
+that the others could finish, so the sub-unit has no row in the table and
+its best figure is the -28.2 ps estimate. A copy of the ``q_rvalid_beat``
+flop beside each column of the quiescent RAM would take the fan-out tree off
+this path, and a register on ``wproj.q_rdata`` would take the output wire
+off it at a cycle of read latency for the projector. Neither has been made.
 
 The port delays are taken from the clock at one flop of the design (the
 ``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), because
@@ -1034,9 +1051,8 @@ The following were not run or did not finish, and none of them counts as
 passed:
 
 - ``make pnr`` to the end of ``wstore_ram`` and ``wstore_stage``.
-  ``wstore_ram`` passed placement with the present config on the RTL before
-  ``wproj.lock_loaded`` was registered, and has not been laid out since or
-  routed.
+  ``wstore_ram`` passed global routing on the present RTL, and its detailed
+  routing was stopped for memory.
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with
