@@ -912,9 +912,9 @@ global routing. After global routing the estimated setup slack at WC is
 ``stage_rows[4616]`` input to the write data of a quiescent macro, which the
 router's repair has not yet seen. The failing setup path is the projector's
 read select, from the ``q_rvalid_beat[0]`` flop through five buffers of its
-fan-out to 1,472 select gates, a NAND2, two wire buffers, the select and a
+fan-out tree, a NAND2, two wire buffers, the select and a
 wire buffer to the ``wproj.q_rdata[745]`` output. The flop's clock arrives
-556 ps after the source and the macros' 411 ps after, because the clock tree
+557 ps after the source and a macro's as early as 411 ps, because the clock tree
 spans the 850 um die. Detailed routing started beside two other layouts, took
 14.1 GB within three minutes, before its first iteration, and was stopped so
 that the others could finish, so the sub-unit has no row in the table and
