@@ -10,6 +10,8 @@ module qh_commit_model_checker
     input slot_t                commit_slot,
     input gen_t                 commit_gen,
     input logic                 commit_quiescent,
+    input logic  [NumSlots-1:0] remap,
+    input logic                 solve_remapped,
 
     output logic  expected_valid,
     output slot_t expected_slot,
@@ -19,8 +21,10 @@ module qh_commit_model_checker
 
   gen_t expected_gen;
 
-  // taken when none is pending, decided at the next boundary
-  assign expected_match = expected_valid && gen[expected_slot] == expected_gen;
+  // taken when none is pending, decided at the next boundary, and void after
+  // any remap of the slot since its close
+  assign expected_match = expected_valid && gen[expected_slot] == expected_gen
+      && !remap[expected_slot] && !solve_remapped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -107,6 +107,7 @@ module qh_sched
       .revert          (revert_pulse),
       .busy            (busy),
       .busy_slot       (busy_slot),
+      .solve_remapped  (revert.solve_remapped),
       .fail_count      (fail_count),
       .last_outcome    (last_outcome),
       .outcome_seen    (outcome_seen)

@@ -4,34 +4,38 @@ module qh_sched_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                 enable,
-    input logic  [NumSlots-1:0] mark_start,
-    input logic  [NumSlots-1:0] mark_close,
-    input logic  [NumSlots-1:0] mark_start_new,
-    input logic  [NumSlots-1:0] mark_close_new,
-    input logic                 mark_handover,
-    input logic  [NumSlots-1:0] carried_start,
-    input logic  [NumSlots-1:0] carried_close,
-    input logic                 close_valid,
-    input slot_t                close_slot,
-    input logic                 close_done,
-    input logic                 solve_start,
-    input slot_t                solve_slot,
-    input logic                 commit_done,
-    input logic                 outcome_valid,
-    input slot_t                outcome_slot,
-    input logic                 stale,
-    input logic  [         3:0] stale_limit,
-    input logic  [NumSlots-1:0] revert,
-    input logic                 busy,
-    input logic                 restart,
-    input logic  [NumSlots-1:0] window_open,
-    input logic                 advance,
-    input logic  [        31:0] spectrum,
-    input slot_t                status_slot,
-    input logic  [        31:0] status_word,
-    input logic  [NumSlots-1:0] use_projected,
-    input logic  [NumSlots-1:0] active_bank
+    input logic                    enable,
+    input logic     [NumSlots-1:0] mark_start,
+    input logic     [NumSlots-1:0] mark_close,
+    input logic     [NumSlots-1:0] mark_start_new,
+    input logic     [NumSlots-1:0] mark_close_new,
+    input logic                    mark_handover,
+    input logic     [NumSlots-1:0] carried_start,
+    input logic     [NumSlots-1:0] carried_close,
+    input logic                    close_valid,
+    input slot_t                   close_slot,
+    input logic                    close_done,
+    input logic                    solve_start,
+    input slot_t                   solve_slot,
+    input logic                    commit_done,
+    input logic                    commit_applied,
+    input logic                    boundary,
+    input logic     [NumSlots-1:0] remap,
+    input outcome_e                outcome,
+    input logic                    outcome_valid,
+    input slot_t                   outcome_slot,
+    input logic                    stale,
+    input logic     [         3:0] stale_limit,
+    input logic     [NumSlots-1:0] revert,
+    input logic                    busy,
+    input logic                    restart,
+    input logic     [NumSlots-1:0] window_open,
+    input logic                    advance,
+    input logic     [        31:0] spectrum,
+    input slot_t                   status_slot,
+    input logic     [        31:0] status_word,
+    input logic     [NumSlots-1:0] use_projected,
+    input logic     [NumSlots-1:0] active_bank
 );
 
   localparam int unsigned OwedWidth = 8;
@@ -151,6 +155,44 @@ module qh_sched_checker
         enable
     ));
   end
+
+  // remaps after a window's close mark, counted here without the generation
+  logic [NumSlots-1:0] close_waiting;
+  logic [NumSlots-1:0] close_remapped;
+  logic [NumSlots-1:0] close_taken;
+  logic [NumSlots-1:0] remap_now;
+  logic                solve_remapped;
+
+  assign close_taken = close_valid ? NumSlots'(1) << close_slot : '0;
+  assign remap_now   = boundary ? remap : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_waiting  <= '0;
+      close_remapped <= '0;
+    end else begin
+      close_waiting <= (close_waiting | mark_close_new) & ~close_taken;
+      close_remapped <= (close_remapped | (remap_now & (close_waiting | mark_close_new)))
+          & ~close_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      solve_remapped <= 1'b0;
+    end else begin
+      solve_remapped <= (solve_start ? 1'b0 : solve_remapped) || (busy && remap_now[solve_slot]);
+    end
+  end
+
+  close_remap_not_solved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && (close_remapped[close_slot] || remap_now[close_slot]) |=>
+      outcome != OutcomeSolved);
+
+  commit_remap_not_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_done && commit_applied |-> !solve_remapped);
 
   // spectrum number
   spectrum_restart :

@@ -41,8 +41,9 @@ module qh_sched_close
     output logic     [NumSlots-1:0] revert,
     output logic                    busy,
     output slot_t                   busy_slot,
-    output logic     [         3:0] fail_count   [NumSlots],
-    output outcome_e                last_outcome [NumSlots],
+    output logic                    solve_remapped,
+    output logic     [         3:0] fail_count    [NumSlots],
+    output outcome_e                last_outcome  [NumSlots],
     output logic     [NumSlots-1:0] outcome_seen
 );
 
@@ -68,7 +69,7 @@ module qh_sched_close
   always_comb begin
     if (!mapped[slot]) begin
       decision = OutcomeUnmapped;
-    end else if (close_gen != gen[slot] || closing_short[slot]) begin
+    end else if (close_gen != gen[slot] || closing_short[slot] || remap[slot]) begin
       decision = OutcomeShort;
     end else if (close_clip_count > clip_limit) begin
       decision = OutcomeClipped;
@@ -95,6 +96,18 @@ module qh_sched_close
       end else if (commit_done) begin
         busy <= 1'b0;
       end
+    end
+  end
+
+  // Any remap of the solving slot after its close voids the commit, which
+  // the weight store cannot tell from the generation after 256 remaps.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      solve_remapped <= 1'b0;
+    end else if (solve_now) begin
+      solve_remapped <= 1'b0;
+    end else if (busy && remap[busy_slot]) begin
+      solve_remapped <= 1'b1;
     end
   end
 

@@ -165,25 +165,33 @@ module qh_sched_window
   // A remap at the boundary of a window's first spectrum leaves it whole,
   // and one at any later boundary up to that of its last spectrum makes it
   // short. A restart drops every open window without a close.
+  // A remap after the close mark and before the close is taken also makes
+  // the closing window short. The generation compare at the close misses a
+  // multiple of 256 remaps, so it cannot be relied on for this.
   logic [NumSlots-1:0] close_clear;
   logic [NumSlots-1:0] closing_set;
+  logic [NumSlots-1:0] closing;
+  logic [NumSlots-1:0] closing_remap;
 
-  assign discard      = restart ? window_open : '0;
-  assign window_remap = boundary ? (remap & window_open) : '0;
-  assign close_clear  = close_taken ? NumSlots'(1) << close_slot : '0;
-  assign closing_set  = set_close & (window_short | window_remap);
+  assign discard       = restart ? window_open : '0;
+  assign window_remap  = boundary ? (remap & window_open) : '0;
+  assign close_clear   = close_taken ? NumSlots'(1) << close_slot : '0;
+  assign closing_set   = set_close & (window_short | window_remap);
+  assign closing_remap = boundary ? (remap & closing) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_open   <= '0;
       window_short  <= '0;
+      closing       <= '0;
       closing_short <= '0;
     end else begin
       if (boundary) begin
         window_short <= (window_short | window_remap) & ~set_start & ~discard;
         window_open  <= (window_open & ~set_close & ~discard) | set_start;
       end
-      closing_short <= (closing_short & ~close_clear) | closing_set;
+      closing       <= (closing & ~close_clear) | set_close;
+      closing_short <= ((closing_short | closing_remap) & ~close_clear) | closing_set;
     end
   end
 

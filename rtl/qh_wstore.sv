@@ -98,6 +98,7 @@ module qh_wstore
       .commit_slot        (wproj.commit_slot),
       .commit_gen         (wproj.commit_gen),
       .commit_quiescent   (wproj.commit_quiescent),
+      .solve_remapped     (revert.solve_remapped),
       .commit_pending     (commit_pending),
       .commit_pending_slot(commit_pending_slot),
       .commit_done        (commit_done),

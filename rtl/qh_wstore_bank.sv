@@ -23,6 +23,7 @@ module qh_wstore_bank
     input  slot_t commit_slot,
     input  gen_t  commit_gen,
     input  logic  commit_quiescent,
+    input  logic  solve_remapped,
     output logic  commit_pending,
     output slot_t commit_pending_slot,
     output logic  commit_done,
@@ -70,7 +71,10 @@ module qh_wstore_bank
   assign boundary = req && sos;
 
   // remap, then commit, then revert
-  assign commit_match = commit_valid && gen[commit.slot] == commit.gen;
+  // The generation compare alone would pass a slot remapped a multiple of 256
+  // times, so any remap since the close also discards the commit.
+  assign commit_match = commit_valid && gen[commit.slot] == commit.gen && !remap[commit.slot]
+      && !solve_remapped;
   assign use_remapped = use_projected & ~remap;
 
   always_comb begin

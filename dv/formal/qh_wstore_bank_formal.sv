@@ -17,6 +17,7 @@ module qh_wstore_bank_formal
     input slot_t commit_slot,
     input gen_t  commit_gen,
     input logic  commit_quiescent,
+    input logic  solve_remapped,
 
     input logic [NumSlots-1:0] revert,
 
@@ -58,6 +59,7 @@ module qh_wstore_bank_formal
       .commit_slot        (commit_slot),
       .commit_gen         (commit_gen),
       .commit_quiescent   (commit_quiescent),
+      .solve_remapped     (solve_remapped),
       .commit_pending     (commit_pending),
       .commit_pending_slot(commit_pending_slot),
       .commit_done        (commit_done),
@@ -101,6 +103,8 @@ module qh_wstore_bank_formal
       .commit_slot       (commit_slot),
       .commit_gen        (commit_gen),
       .commit_quiescent  (commit_quiescent),
+      .remap             (remap),
+      .solve_remapped    (solve_remapped),
       .expected_valid    (expected_valid),
       .expected_slot     (expected_slot),
       .expected_quiescent(expected_quiescent),

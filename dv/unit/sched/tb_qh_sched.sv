@@ -124,6 +124,7 @@ module tb_qh_sched;
   bit model_busy;
   slot_t model_busy_slot;
   gen_t model_busy_gen;
+  bit busy_remapped;
   int read_start_at;
   int read_end_at;
   int commit_at;
@@ -150,9 +151,19 @@ module tb_qh_sched;
   int renewed_kept;
   int sweep_slot;
   int sweep_stage;
+  int same_gen_short;
+  int same_gen_discarded;
 
   function automatic int roll(int pct);
     return int'($urandom_range(99, 0)) < pct;
+  endfunction
+
+  // any remap after the window's first boundary, up to the present one
+  function automatic bit remapped_after(int slot, int first);
+    foreach (remap_log[slot][i]) begin
+      if (remap_log[slot][i] > first) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit window_short(int slot, window_t window);
@@ -279,6 +290,15 @@ module tb_qh_sched;
       remap_prev = remap_now;
       remap_now  = slotmap.remap;
 
+      // a remap of the solving slot after its close voids the commit
+      if (model_busy) begin
+        if (revert.solve_remapped !== busy_remapped) begin
+          $fatal(1, "cycle %0d: solve_remapped %0b, expected %0b", cycle, revert.solve_remapped,
+                 busy_remapped);
+        end
+        if (remap_now[model_busy_slot]) busy_remapped = 1'b1;
+      end
+
       // outcome and solve start of a close taken last cycle
       if (csr.outcome_valid) begin
         if (expect_outcome) begin
@@ -383,9 +403,10 @@ module tb_qh_sched;
         window = closing[slot].pop_front();
         if (!tb_mapped[slot]) begin
           kind = OutcomeUnmapped;
-        end else if (close.info.gen != tb_gen[slot] || window_short(slot, window)) begin
+        end else if (remapped_after(slot, window.first)) begin
           kind = OutcomeShort;
           short_closes[slot]++;
+          if (close.info.gen == tb_gen[slot]) same_gen_short++;
         end else if (close.info.clip_count > csr.clip_limit) begin
           kind = OutcomeClipped;
         end else if (model_busy) begin
@@ -420,6 +441,7 @@ module tb_qh_sched;
           model_busy = 1'b1;
           model_busy_slot = slot;
           model_busy_gen = close.info.gen;
+          busy_remapped = 1'b0;
           read_start_at = cycle + 1 + ReadDelay;
           read_end_at = read_start_at + ReadCycles;
           commit_at = cycle + 1 + commit_latency;
@@ -436,8 +458,8 @@ module tb_qh_sched;
       if (model_busy && cycle + 1 == commit_at) begin
         wproj.commit_done <= 1'b1;
         wproj.commit_slot <= model_busy_slot;
-        wproj.commit_applied <= tb_mapped[model_busy_slot] && tb_gen[model_busy_slot] ==
-            model_busy_gen;
+        wproj.commit_applied <= tb_mapped[model_busy_slot] && !busy_remapped;
+        if (busy_remapped && tb_gen[model_busy_slot] == model_busy_gen) same_gen_discarded++;
       end
       if (wproj.commit_done && wproj.commit_applied) begin
         fail_count[wproj.commit_slot] = 0;
@@ -637,6 +659,8 @@ module tb_qh_sched;
     end
     pending_kept = 0;
     renewed_kept = 0;
+    same_gen_short = 0;
+    same_gen_discarded = 0;
   endtask
 
   // a table change for one slot, taken at the next boundary
@@ -644,6 +668,14 @@ module tb_qh_sched;
     table_request_valid[slot] = 1'b1;
     table_request_map[slot] = map;
     table_request_channel[slot] = channel;
+  endtask
+
+  // a new channel for the slot at each of the next boundaries
+  task automatic remap_each_boundary(int slot, int count);
+    for (int i = 0; i < count; i++) begin
+      request_table(slot, 1'b1, tb_channel[slot] == 8'd250 ? 8'd251 : 8'd250);
+      wait_spectra(1);
+    end
   endtask
 
   task automatic resume();
@@ -678,6 +710,7 @@ module tb_qh_sched;
     dones_seen = 0;
     close_spacing = 0;
     model_busy = 1'b0;
+    busy_remapped = 1'b0;
     read_start_at = 0;
     read_end_at = 0;
     commit_at = 0;
@@ -725,6 +758,9 @@ module tb_qh_sched;
     model_restart_at = 0;
     clear_stats();
   endtask
+
+  int   wrap_slot;
+  gen_t wrap_gen;
 
   initial begin
     void'($urandom(Seed));
@@ -832,6 +868,38 @@ module tb_qh_sched;
     $display("missing hand-over: marks kept pending at %0d boundaries, %0d solved", pending_kept,
              outcome_total[OutcomeSolved]);
 
+    // 256 remaps give a slot its old generation back: after a close mark while the
+    // acm holds its half, the close is short, and during a solve, the commit is void
+    clear_stats();
+    commit_latency = 60;
+    abort_pct = 0;
+    short_gap_pct = 0;
+    gap_min = 4;
+    gap_max = 6;
+    acm_busy_pct = 100;
+    resume();
+    while (exp_close == '0) @(negedge clk);
+    wrap_slot = 0;
+    while (!exp_close[wrap_slot]) wrap_slot++;
+    wrap_gen = tb_gen[wrap_slot];
+    remap_each_boundary(wrap_slot, 256);
+    if (tb_gen[wrap_slot] != wrap_gen) $fatal(1, "wrap: generation did not come back");
+    acm_busy_pct = 0;
+    wait_spectra(8);
+    commit_latency = 4000;
+    while (model_busy) @(negedge clk);
+    while (!model_busy) @(negedge clk);
+    wrap_slot = model_busy_slot;
+    remap_each_boundary(wrap_slot, 256);
+    settle();
+    if (same_gen_short == 0 || same_gen_discarded == 0) begin
+      $fatal(1, "wrap: %0d short closes and %0d void commits with the generation back",
+             same_gen_short, same_gen_discarded);
+    end
+    $display("wrap: %0d short closes and %0d void commits with the generation back",
+             same_gen_short, same_gen_discarded);
+    commit_latency = 60;
+
     // stale limit 3 with 8 mapped and 24 unmapped slots, and a restart on the way
     clear_stats();
     abort_pct = 0;
@@ -866,6 +934,30 @@ module tb_qh_sched;
     sweep();
     $display("stale: %0d clipped, %0d unmapped, %0d short", outcome_total[OutcomeClipped],
              outcome_total[OutcomeUnmapped], outcome_total[OutcomeShort]);
+
+    // limit 15: the count stops at 15 and fires once; a limit written below the count fires nothing
+    clear_stats();
+    foreach (stale_total[s]) stale_total[s] = 0;
+    csr.stale_limit = 4'd15;
+    resume();
+    wait_spectra(18 * 1024);
+    settle();
+    for (int s = 0; s < 8; s++) begin
+      if (stale_total[s] != 1 || fail_count[s] != 15) begin
+        $fatal(1, "limit 15: slot %0d has %0d stale events and count %0d", s, stale_total[s],
+               fail_count[s]);
+      end
+    end
+    csr.stale_limit = 4'd3;
+    resume();
+    wait_spectra(2 * 1024 + 64);
+    settle();
+    for (int s = 0; s < 8; s++) begin
+      if (stale_total[s] != 1) $fatal(1, "limit 3 below the count: slot %0d fired", s);
+    end
+    sweep();
+    $display("limit 15 and then 3: one stale event per slot, %0d clipped",
+             outcome_total[OutcomeClipped]);
 
     // disabled: no marks; enabled again: restart
     clear_stats();

@@ -90,6 +90,7 @@ module tb_qh_wstore;
   int n_commit_discarded;
   int n_commit_quiescent;
   int n_remap_commit;
+  int n_commit_void;
   int n_reverts_applied;
   int n_revert_commit;
   int n_revert_commit_cycle;
@@ -338,6 +339,7 @@ module tb_qh_wstore;
     wproj.bshift_wr = 0;
     wproj.commit_req = 0;
     revert.revert = '0;
+    revert.solve_remapped = 0;
     wload.st_wr = 0;
     wload.group_req = 0;
     hostrd.req = 0;
@@ -352,8 +354,10 @@ module tb_qh_wstore;
     end
     if (commit_valid) begin
       commit_done_due = cycle + 1;
-      commit_done_applied = gen_m[commit_slot] == commit_gen;
+      commit_done_applied = gen_m[commit_slot] == commit_gen && !remap_now[commit_slot] &&
+          !revert.solve_remapped;
       if (remap_now[commit_slot]) n_remap_commit++;
+      if (gen_m[commit_slot] == commit_gen && revert.solve_remapped) n_commit_void++;
       if (commit_done_applied) begin
         if (commit_quiescent) begin
           use_m[commit_slot] = 0;
@@ -619,6 +623,9 @@ module tb_qh_wstore;
           wproj.commit_req = 1;
           wproj.commit_slot = slot_t'(proj_slot);
           wproj.commit_gen = $urandom_range(99) < 20 ? gen_m[proj_slot] - 1'b1 : gen_m[proj_slot];
+          // a solve whose slot was remapped, here with its generation back where it was
+          revert.solve_remapped = $urandom_range(99) < 10;
+          if (revert.solve_remapped) wproj.commit_gen = gen_m[proj_slot];
           wproj.commit_quiescent = proj_quiescent;
           proj_state = ProjWait;
           proj_req_cycle = cycle;
@@ -728,6 +735,7 @@ module tb_qh_wstore;
     if (commit_valid && $urandom_range(1499) == 0) revert.revert[commit_slot] = 1;
     // stale revert of the committing slot in the request's own cycle
     if (wproj.commit_req && $urandom_range(3) == 0) revert.revert[wproj.commit_slot] = 1;
+    if (commit_valid && $urandom_range(999) == 0) revert.solve_remapped = 1;
   endtask
 
   // main loop
@@ -988,12 +996,14 @@ module tb_qh_wstore;
              n_reverts_applied);
     $display("reverts at a commit's boundary %0d, in the request's cycle and applied %0d",
              n_revert_commit, n_revert_commit_cycle);
+    $display("commits void after a remap with the generation unchanged %0d", n_commit_void);
     $display("reads from staging: rows %0d, shift %0d", n_staged_rows, n_staged_shift);
     $display("host reads %0d %0d %0d %0d %0d, resets %0d", n_host[0], n_host[1], n_host[2],
              n_host[3], n_host[4], n_resets);
     if (n_projected_reads == 0 || n_new_in_window == 0 || n_old_in_window == 0 || n_groups == 0 ||
         n_groups_locked_wait == 0 || n_commit_applied == 0 || n_commit_discarded == 0 ||
-        n_commit_quiescent == 0 || n_remap_commit == 0 || n_reverts_applied == 0 || n_revert_commit == 0 ||
+        n_commit_quiescent == 0 || n_remap_commit == 0 || n_commit_void == 0 ||
+        n_reverts_applied == 0 || n_revert_commit == 0 ||
         n_revert_commit_cycle == 0 ||
         n_host[0] == 0 || n_host[1] == 0 || n_host[2] == 0 || n_host[3] == 0 || n_host[4] == 0 ||
         n_resets == 0 || n_q_reads == 0 || n_staged_rows == 0 || n_staged_shift == 0) begin

@@ -259,6 +259,7 @@ module tb_qh_wstore_edges;
     wproj.lock_req = 0;
     wproj.q_req = 0;
     wproj.p_req = 0;
+    revert.solve_remapped = 0;
     gen = 8'd7;
     for (int s = 0; s < NumSlots; s++) begin
       slotmap.mapped[s] = 0;
@@ -368,6 +369,19 @@ module tb_qh_wstore_edges;
     next();
     expect_commit_done(0, "remap and commit");
     expect_bits(0, 0, "remap and commit");
+    idle(2);
+
+    // a slot remapped 256 times since its close has its old generation back
+    next();
+    revert.solve_remapped = 1;
+    commit(gen, 0);
+    next();
+    boundary();
+    next();
+    expect_commit_done(0, "commit after 256 remaps");
+    expect_bits(0, 0, "commit after 256 remaps");
+    next();
+    revert.solve_remapped = 0;
     idle(2);
 
     // a group does not start inside its channel and starts in the cycle of beat 3
