@@ -533,7 +533,8 @@ module qh_mgs_ctrl
     if (state_q == StZero) begin
       valid_wr = 1'b1;
     end
-    if (state_q == StDone && gen_ok && !zero_q) begin
+    // store_ok_q as well, since 256 remaps during the solve bring the generation back
+    if (state_q == StDone && store_ok_q && gen_ok && !zero_q) begin
       valid_wr   = 1'b1;
       valid_data = kept_q;
     end
