@@ -141,6 +141,7 @@ void CovModel::apply_table() {
   for (int slot = 0; slot < kCovSlots; ++slot) {
     if (next[slot] != slot_channel_[slot]) {
       slots_[slot].generation = (slots_[slot].generation + 1) & 0xff;
+      ++slots_[slot].remaps;
       slots_[slot].failures = 0;
       slots_[slot].use_projected = false;
       // a remap after the window's first boundary and up to its last makes it short
@@ -173,7 +174,7 @@ void CovModel::request_commit(int slot, bool projected) {
 // only an applied commit clears the failure count, and a discarded one leaves it to the remap that caused it
 void CovModel::decide_commit() {
   SlotState& state = slots_[solve_->slot];
-  if (state.generation == solve_->generation) {
+  if (state.remaps == solve_->remaps) {
     state.failures = 0;
     ++counters_.commits_applied;
     state.use_projected = solve_->projected;
@@ -278,6 +279,7 @@ void CovModel::end_spectrum(Fate fate) {
     tag.start = pending_start_ >> slot & 1;
     tag.close = pending_close_ >> slot & 1;
     tag.generation = slots_[slot].generation;
+    tag.remaps = slots_[slot].remaps;
     capture_.close_spectrum[slot] = slots_[slot].close_spectrum;
     capture_.close_boundary[slot] = slots_[slot].close_boundary;
   }
@@ -295,6 +297,7 @@ void CovModel::start_window(int slot, const Half& half) {
   SlotState& state = slots_[slot];
   state.open = true;
   state.window_generation = half.tags[slot].generation;
+  state.window_remaps = half.tags[slot].remaps;
   state.sums = Triangle{};
   state.snapshots = 0;
   state.clipped = 0;
@@ -337,7 +340,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
 
   if (close.channel < 0) {
     close.outcome = Outcome::unmapped;
-  } else if (!state.open || state.window_generation != state.generation) {
+  } else if (!state.open || state.window_remaps != state.remaps) {
     close.outcome = Outcome::short_window;
   } else if (state.clipped > clip_limit_) {
     close.outcome = Outcome::clipped;
@@ -350,7 +353,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
   switch (close.outcome) {
     case Outcome::solved:
       ++counters_.solved;
-      solve_ = Solve{slot, state.window_generation, false, false};
+      solve_ = Solve{slot, state.window_remaps, false, false};
       break;
     case Outcome::unmapped: ++counters_.unmapped; break;
     case Outcome::short_window: ++counters_.short_window; break;

@@ -119,7 +119,7 @@ class CovModel {
   int solving_slot() const { return solve_ ? solve_->slot : -1; }
   bool commit_pending() const { return solve_ && solve_->requested; }
   // whether the pending commit would be applied if the next boundary remapped nothing
-  bool commit_would_apply() const { return solve_ && slots_[solve_->slot].generation == solve_->generation; }
+  bool commit_would_apply() const { return solve_ && slots_[solve_->slot].remaps == solve_->remaps; }
   // the projector has requested the commit of the slot's latest solved close, decided at the next boundary;
   // projected is false for a rank-0 commit or a channel never loaded, which return the slot to quiescent
   void request_commit(int slot, bool projected = false);
@@ -170,6 +170,7 @@ class CovModel {
     bool start = false;
     bool close = false;
     unsigned generation = 0;
+    uint64_t remaps = 0;
   };
 
   struct Half {
@@ -182,11 +183,15 @@ class CovModel {
     std::array<uint64_t, kCovSlots> close_boundary{};
   };
 
+  // Validity is judged on a remap count that never wraps, not on the 8-bit generation,
+  // so that a slot remapped a multiple of 256 times is still seen as moved.
   struct SlotState {
     unsigned generation = 0;
+    uint64_t remaps = 0;
     unsigned failures = 0;
     bool open = false;
     unsigned window_generation = 0;
+    uint64_t window_remaps = 0;
     Triangle sums{};
     unsigned snapshots = 0;
     unsigned clipped = 0;
@@ -237,7 +242,7 @@ class CovModel {
 
   struct Solve {
     int slot = 0;
-    unsigned generation = 0;
+    uint64_t remaps = 0;
     bool requested = false;
     bool projected = false;
   };

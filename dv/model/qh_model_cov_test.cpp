@@ -428,6 +428,65 @@ void test_tracked_solver() {
   CHECK(model.solving_slot() == 2, "solving slot %d", model.solving_slot());
 }
 
+// 256 remaps bring the 8-bit generation back, and the close and the commit are still void
+void test_generation_wrap() {
+  std::printf("generation back after 256 remaps\n");
+  CovModel model;
+  model.track_solver(true);
+  model.write_nint(1024);
+  model.write_enable(true);
+  model.write_shadow(10, 0);
+  model.write_shadow(11, 1);
+  model.commit_shadow();
+  Snapshot quiet{};
+  std::vector<Close> closes;
+  auto step = [&](Fate fate) {
+    model.boundary();
+    for (int slot = 0; slot < 2; ++slot)
+      if (model.channel_of_slot(slot) >= 0) model.snapshot(slot, quiet);
+    model.end_spectrum(fate);
+    while (!model.closes().empty()) {
+      if (model.closes().front().slot < 2) closes.push_back(model.closes().front());
+      model.closes().pop_front();
+    }
+  };
+  auto move = [&](int slot, int count, Fate fate) {
+    for (int n = 0; n < count; ++n) {
+      const int from = model.channel_of_slot(slot);
+      const int to = from == 40 ? 41 : 40;
+      model.write_shadow(from, -1);
+      CHECK(model.write_shadow(to, slot), "move of slot %d rejected", slot);
+      model.commit_shadow();
+      step(fate);
+    }
+  };
+
+  // slot 0 closes at spectrum 1023, and its half waits in ACM overruns while the slot moves 256 times
+  for (int n = 0; n < 1024; ++n) step(Fate::captured);
+  const unsigned generation0 = model.generation(0);
+  move(0, 256, Fate::overrun);
+  step(Fate::captured);
+  CHECK(model.generation(0) == generation0, "slot 0 generation %u, was %u", model.generation(0), generation0);
+  CHECK(closes.size() == 1 && closes[0].slot == 0 && closes[0].outcome == Outcome::short_window &&
+            closes[0].generation == generation0,
+        "slot 0 close after 256 moves: %s", closes.empty() ? "none" : outcome_name(closes[0].outcome));
+
+  // slot 1 is solved, moves 256 times during the solve, and its commit is discarded
+  while (closes.size() < 2) step(Fate::captured);
+  CHECK(closes[1].slot == 1 && closes[1].outcome == Outcome::solved && model.solving_slot() == 1,
+        "slot 1 close %s", outcome_name(closes[1].outcome));
+  const unsigned generation1 = model.generation(1);
+  move(1, 256, Fate::captured);
+  model.request_commit(1, true);
+  CHECK(!model.commit_would_apply(), "commit of slot 1 would apply after 256 moves");
+  step(Fate::captured);
+  CHECK(model.generation(1) == generation1 && !model.solver_busy() && model.counters().commits_discarded == 1 &&
+            model.counters().commits_applied == 0 && !model.use_projected(1),
+        "slot 1 commit after 256 moves: generation %u (was %u), discarded %llu, applied %llu",
+        model.generation(1), generation1, (unsigned long long)model.counters().commits_discarded,
+        (unsigned long long)model.counters().commits_applied);
+}
+
 void test_restart() {
   std::printf("N_int change restarts the schedule\n");
   Bench bench(31);
@@ -561,6 +620,7 @@ int main(int argc, char** argv) {
   test_failure_count();
   test_restart();
   test_tracked_solver();
+  test_generation_wrap();
   if (argc == 3) test_against_numpy(argv[1], argv[2]);
   std::printf(failures ? "qh_model_cov_test: FAIL (%d)\n" : "qh_model_cov_test: PASS\n", failures);
   return failures ? 1 : 0;
