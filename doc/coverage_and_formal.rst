@@ -151,7 +151,10 @@ machine with a load average between 4 and 10. An earlier run of the ``axi`` task
 under heavy load took 788 s, close to the 900 s time-out. The ``progress`` and
 ``progress_cover`` rows come from a run of ``make -j2 formal`` on two cores
 while layout ran on the other six. There ``progress`` shared its two cores
-with the ``axi`` task, and its solvers used 98 s of processor time.
+with the ``axi`` task, and its solvers used 98 s of processor time. The two
+``qh_wstore_bank`` tasks were run again alone after the commit match gained
+the remap bit and ``solve_remapped``. Both passed, the proof in 14 s and the
+cover at step 3 in 4 s, and the table keeps the times of the full run.
 
 .. list-table::
    :header-rows: 1
@@ -269,9 +272,11 @@ pending, as the projector guarantees. The properties are:
   1 choice, the bank of the first read of that spectrum, so a spectrum uses
   one bank per slot.
 * A slot changes bank, or turns projected, only under a non-quiescent commit
-  for that slot whose generation matched the slot table at the boundary.
+  for that slot that matched at the boundary. A commit matches when its
+  generation equals the slot table's, the slot's remap bit is clear and
+  ``solve_remapped`` is low. Both are free inputs here.
 * ``commit_applied`` follows exactly a matching commit at a boundary, and
-  ``commit_discarded`` exactly a commit whose generation did not match.
+  ``commit_discarded`` exactly a commit that did not match.
 
 ``qh_dma_export``
 ~~~~~~~~~~~~~~~~~

@@ -206,6 +206,18 @@ left open are dropped by the next restart without an outcome.
 applied or discarded. The schedule and its rules are given in the schedule unit
 document.
 
+A slot's consecutive-failure count (``SLOT_STATUS.FAIL_COUNT``) is raised by
+every close whose outcome is short, clipped or overrun, saturates at 15, and is
+cleared by an applied commit of the slot and by a remap. A stale event is
+raised once each time a failure moves the count onto ``STALE_LIMIT``. It sets
+the slot's bit in ``STALE_SLOTS`` and ``IRQ_STATUS.STALE``, counts once in
+``CNT_STALE_EVENTS``, and returns the slot to quiescent weights at the next
+boundary. With ``STALE_LIMIT`` at 15 the count stays at 15 after the event,
+and later failures raise no further event. A ``STALE_LIMIT`` written at or
+below a slot's present count raises no event and no revert for that slot. Its
+next event comes only after the count has been cleared and has climbed to the
+limit again.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -308,7 +320,7 @@ offset  name                    access reset event counted
 0x214   CNT_SPECTRA_ABORTED     WC     0     output spectrum ended by an abort
 0x218   CNT_SPECTRA_SENT        WC     0     output spectrum written whole
 0x21C   CNT_COMMITS_APPLIED     WC     0     commit applied
-0x220   CNT_COMMITS_DISCARDED   WC     0     commit discarded on a generation change
+0x220   CNT_COMMITS_DISCARDED   WC     0     commit discarded after a remap of its slot
 0x224   CNT_OUTCOME_SOLVED      WC     0     close outcome solved
 0x228   CNT_OUTCOME_UNMAPPED    WC     0     close outcome unmapped
 0x22C   CNT_OUTCOME_SHORT       WC     0     close outcome short
@@ -367,7 +379,7 @@ bits  field         meaning
 11:8  FAIL_COUNT    consecutive-failure count, saturating at 15
 14:12 LAST_OUTCOME  0 solved, 1 unmapped, 2 short, 3 clipped, 4 overrun
 15    OUTCOME_SEEN  LAST_OUTCOME holds an outcome
-23:16 GEN           slot generation
+23:16 GEN           slot generation, one more at each remap, modulo 256
 31:24 CHANNEL       channel in the active table, valid when MAPPED
 ===== ============= ==========================================================
 
@@ -392,6 +404,15 @@ USE_PROJECTED clear. While USE_PROJECTED is clear, ACTIVE_BANK therefore names
 the bank of the slot's last applied commit of nonzero rank (0 after reset), and
 the next such commit is written into the other bank. Both bits follow every
 boundary, including one whose spectrum the output FIFO drops.
+
+A commit is discarded, and counted in ``CNT_COMMITS_DISCARDED``, when its slot
+was remapped at any boundary after the first spectrum of the window the solve
+was computed from, up to and including the boundary that decides the commit.
+Any number of remaps discards it, so a slot whose GEN has come back to the
+window's value after a multiple of 256 remaps is discarded too. A remap up to
+the close already makes the close short, so a solved window has none, and its
+commit is discarded by a remap during the solve or at the deciding boundary.
+Every other commit is applied.
 
 ``SLOT_RESULT`` s holds the rank, the iteration count and the kept-column mask
 of the slot's last finished solve. Bit k of KEPT is set when column k was kept,
@@ -517,7 +538,21 @@ Host memory
 
 The AXI4 master uses 64-bit data, bursts of at most 16 beats that never cross a
 4 KB boundary, ID 0 for weight-load reads and ID 1 for covariance and
-statistics writes.
+statistics writes. The burst attributes are constant.
+
+============================================ ====== ==========================================
+outputs                                      value  meaning
+============================================ ====== ==========================================
+``m_axi_arid``                               0      weight-load reads
+``m_axi_awid``                               1      covariance and statistics writes
+``m_axi_arsize``, ``m_axi_awsize``           3      8 bytes a beat
+``m_axi_arburst``, ``m_axi_awburst``         1      INCR
+``m_axi_arlock``, ``m_axi_awlock``           0      normal access
+``m_axi_arcache``, ``m_axi_awcache``         0      device, non-bufferable
+``m_axi_arprot``, ``m_axi_awprot``           0      unprivileged, secure, data
+``m_axi_arqos``, ``m_axi_awqos``             0      no QoS
+``m_axi_bready``                             1      high in every cycle out of reset
+============================================ ====== ==========================================
 
 Weight loads come from a descriptor ring of 16-byte entries at ``RING_BASE``.
 Bits 39:0 of the first 64-bit word are the address of the channel's weight set

@@ -173,17 +173,17 @@ Checks not run or not in CI
        record sequence number is run past 2^16 - 1, nor SPECTRUM past
        2^32 - 1. The ready rules of the host port (section
        AXI4-Lite) are checked in every cycle only by the ``regs_edges`` unit
-       testbench on ``qh_regs``.
+       testbench on ``qh_regs``. No top-level test remaps a slot a multiple of
+       256 times after its window, so the discard of such a close or commit
+       (section Registers, under Slot status) is checked only by the schedule
+       and weight store unit testbenches, the covariance model's self-test and
+       the assertions of ``qh_sched_checker``.
    * - Stale rule at its ends
-     - The interface document does not say whether a failure raises another
-       stale event when ``FAIL_COUNT`` is held at 15 with ``STALE_LIMIT`` 15,
-       or when ``STALE_LIMIT`` has been written below the slot's present
-       count. The covariance model assumes that neither does, and no test
-       reaches either case. Nor does it say whether the generation compared
-       at a commit wraps at 256 as ``SLOT_STATUS.GEN`` does. A commit whose
-       slot was remapped a multiple of 256 times during the solve would then
-       be applied, which needs 256 boundaries inside one solve and so only
-       cut spectra can give.
+     - A ``FAIL_COUNT`` held at 15 under ``STALE_LIMIT`` 15 and a
+       ``STALE_LIMIT`` written below a slot's count are reached only by the
+       schedule unit testbench, which expects one event per reaching of the
+       limit and none after it, as the interface document gives in section
+       Control and schedule. No top-level test reaches either case.
    * - Inputs during reset
      - The testbench drives every valid and ready input low from the first
        cycle with ``rst_n`` low, as AXI4 asks of a reset source. The first

@@ -123,7 +123,8 @@ At a close ``qh_sched`` applies these rules in order and counts each outcome:
 
 1. A close of an unmapped slot is not solved (unmapped).
 2. A window whose generation differs from the slot's current generation, or
-   that is otherwise short, is not solved (short).
+   whose slot was remapped after its first spectrum and before the close, is
+   not solved (short).
 3. A window whose clipped-snapshot count exceeds the clip limit is not solved
    (clipped).
 4. A close that finds the solver busy is not solved (overrun).
@@ -139,10 +140,12 @@ A solve runs ``qh_bfp`` (block floating point), ``qh_mgs`` (subspace) and
 the commit is applied or discarded. The projector locks its channel against
 weight-load groups from its first quiescent read until its last, writes the
 idle bank and its shift word, and requests a commit. At the next boundary the
-slot's active bank flips and use-projected is set, provided the slot's
-generation still equals the one recorded at the close. Otherwise the commit is
-discarded and counted. A remap at the same boundary is applied first. Rank 0,
-or a channel not loaded since reset, commits a return to quiescent weights.
+slot's active bank flips and use-projected is set, provided the slot has not
+been remapped at any boundary since the close. Otherwise the commit is
+discarded and counted, however many remaps there were, so a generation that has
+wrapped back to its old value does not let it through. A remap at the same
+boundary is applied first. Rank 0, or a channel not loaded since reset, commits
+a return to quiescent weights.
 
 Weight loads
 ------------

@@ -263,7 +263,8 @@ The covariance model (``dv/model/qh_model_cov.h``) works at spectrum
 granularity and is bit-exact. It keeps the spectrum counter and its restarts,
 the pending start and close marks of every slot, the tags of the capture half
 and of a finished half waiting for the ACM, and per slot the generation, the
-window's generation, the exact 64-bit sums R_ij = sum of x_i conj(x_j) over the
+window's generation, a count of remaps that never wraps and its value at the
+window's start, the exact 64-bit sums R_ij = sum of x_i conj(x_j) over the
 528 upper-triangle entries in the specification's order, the snapshot and
 clipped-snapshot counts, the OR of entry magnitudes and the consecutive-failure
 count. Each close yields its outcome (unmapped, short, clipped, overrun or
@@ -277,7 +278,9 @@ A test that compares the count after a solve therefore stops the input, waits
 until the projector has written the shift word of the idle bank, which comes
 just before the request, and reports the request to the model. The model
 decides the commit at the next boundary, after any remap there, and applies it
-only when the slot's generation still equals that of the solved window.
+only when the slot's remap count still equals that of the solved window. The
+close is short on the same count, so a slot remapped a multiple of 256 times,
+whose 8-bit generation has come back, is never taken as unchanged.
 
 The model can also follow the solver itself. With tracking on, a solved close
 makes the solver busy until the boundary that applies or discards its commit.
@@ -326,7 +329,10 @@ direct sum over the spectra it captured. With the solver tracked, it checks
 overruns during a solve, the clipped and short rules ahead of the overrun
 rule, a commit that frees the solver and one discarded by a remap, a slot's
 own commit clearing its count, and two closes of one half, of which the
-first is solved and the second is an overrun. The windows the restart drops must add
+first is solved and the second is an overrun. A slot moved at 256 boundaries
+while its close waits behind ACM overruns must close short, and one moved at
+256 boundaries during its solve must have its commit discarded, both with the
+generation back at its old value. The windows the restart drops must add
 no outcome and no failure count, and the restart must clear a start mark that
 no half carried, because its spectrum and the first spectra after the restart
 were aborted. Given the repository root and a folder, it also compares one

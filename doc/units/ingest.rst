@@ -144,7 +144,9 @@ is remapped. Its bit of ``slotmap.remap`` is set in the cycle of the sos beat
 and its 8-bit generation is incremented, wrapping, so ``slotmap.gen`` already
 shows the new value in that cycle. ``slotmap.mapped``, ``slotmap.channel`` and
 ``slotmap.gen`` are flops and change only at such a boundary. Generations reset
-to 0.
+to 0. A generation comes back to its value after 256 remaps, so the units
+that must know whether a slot moved also follow ``slotmap.remap`` (schedule
+unit document, section Short windows).
 
 The read port returns in cycle R + 1 the entry addressed by ``tbl_rd_channel``
 and ``tbl_rd_shadow`` in cycle R, as the table stood in cycle R.

@@ -21,8 +21,9 @@ port          modport                    use
 ``close``     ``qh_close_if.sched``      window close and its release
 ``solve_req`` ``qh_solve_if.sched``      solve start, job, solver ``reading`` flag
 ``commit``    ``qh_wproj_if.monitor``    ``commit_done`` and ``commit_applied``
-``revert``    ``qh_revert_if.sched``     stale reverts, ``use_projected`` and
-                                         ``active_bank`` for status
+``revert``    ``qh_revert_if.sched``     stale reverts, ``solve_remapped``,
+                                         ``use_projected`` and ``active_bank``
+                                         for status
 ``csr``       ``qh_sched_csr_if.sched``  settings, outcomes, stale events, status
 ============= ========================== ============================================
 
@@ -78,8 +79,15 @@ Short windows
 A window is short when a remap of its slot (``slotmap.remap`` in a boundary
 cycle) takes effect at a boundary after that of its first spectrum and no later
 than that of its last spectrum. A remap at the boundary of the first spectrum
-leaves the window whole. A remap after the last spectrum but before the close
-is caught by the generation check below.
+leaves the window whole.
+
+A remap after the last spectrum and before the close is recorded as well. The
+unit keeps one bit per slot from the close mark until ``close.valid`` of that
+slot, and a remap in that time marks the closing window short. A remap in the
+``close.valid`` cycle itself is taken from ``slotmap.remap`` directly. The
+close can wait for any number of boundaries, for instance while the ACM holds
+its half during a run of cut spectra, so the 8-bit generation compare alone
+would pass a slot remapped a multiple of 256 times.
 
 Close policy
 ------------
@@ -91,8 +99,9 @@ reading ``slotmap`` and ``csr`` in the same cycle.
 order condition                                                          outcome
 ===== ================================================================= ===========
 1     ``slotmap.mapped`` is low                                          unmapped
-2     ``close.info.gen`` differs from ``slotmap.gen``, or the window     short
-      is short
+2     ``close.info.gen`` differs from ``slotmap.gen``, the window is     short
+      short, or the slot was remapped after the close mark (section
+      Short windows)
 3     ``close.info.clip_count`` > ``csr.clip_limit``                     clipped
 4     the solver is busy                                                 overrun
 5     none of the above                                                  solved
@@ -120,6 +129,11 @@ the cycle after ``commit.commit_done``. ``csr.solver_busy`` shows the same
 state. ``commit_done`` is expected only while busy, and at most one solve is
 in flight.
 
+``revert.solve_remapped`` is cleared by a solved close and set, from the next
+cycle on, by any remap of the solving slot while the solver is busy. The
+weight store discards the commit while it is high, so a slot remapped during
+its solve never takes the result, however many times it was remapped.
+
 Release
 ~~~~~~~
 
@@ -143,10 +157,12 @@ applied commit is taken before a raise, so the count becomes 1.
 
 When a raise makes the count equal to ``csr.stale_limit`` and the limit is not
 zero, ``revert.revert`` has the slot's bit high for one cycle and ``csr.stale``
-pulses with ``stale_slot``, both in the cycle after ``close.valid``. A count
-already at or above the limit when the limit is written fires nothing until it
-has been cleared. An unmapped slot never reaches its limit, because unmapped
-closes do not raise the count and a restart raises nothing.
+pulses with ``stale_slot``, both in the cycle after ``close.valid``. The count
+must move onto the limit, so each reaching of the limit gives one event. A
+count held at 15 under a limit of 15 fires nothing at later failures, and a
+count already at or above the limit when the limit is written fires nothing
+until it has been cleared. An unmapped slot never reaches its limit, because
+unmapped closes do not raise the count and a restart raises nothing.
 
 Status
 ------
@@ -192,6 +208,9 @@ asserts:
   ``commit_done`` only while busy
 * ``csr.stale`` only with a nonzero limit, ``revert.revert`` one-hot and
   present exactly with ``csr.stale``
+* no solved outcome for a close whose slot was remapped after its close mark,
+  and no applied commit for a solve whose slot was remapped after its start,
+  both tracked in the checker from ``slotmap.remap`` without the generation
 * a pending mark falls only after a hand-over that carried it, or for a start
   mark at a restart, marks rise only while enabled, a close mark rises only
   for an open window, and a mark shown as new is pending
@@ -209,10 +228,13 @@ and snapshot counts, one outstanding close or back-to-back closes), the
 solver's read and the commit. A reference model written from the window
 definition (spectrum arithmetic with divide and modulo) predicts the pending
 and new marks in every cycle, every outcome and solve job, the failure counts,
-the stale events and the status words. The testbench also changes
-``revert.use_projected`` and ``revert.active_bank`` at random, and expects each
-status word to show them as they were in the cycle after its index was driven.
-It runs these phases:
+the stale events and the status words. It judges a close short from its log of
+remaps, not from the generation, and its commit model applies a commit only
+when the solving slot had no remap after the close. ``revert.solve_remapped``
+is compared with that model in every cycle of a solve. The testbench also
+changes ``revert.use_projected`` and ``revert.active_bank`` at random, and
+expects each status word to show them as they were in the cycle after its index
+was driven. It runs these phases:
 
 * N_int 1024, all slots mapped: closes in order 0 to 31, all solved, with every
   window's clip count exactly at the clip limit
@@ -225,14 +247,23 @@ It runs these phases:
   for their release
 * 15 % aborted captures, 30 % refused hand-overs and six restarts placed while a
   start mark is pending
+* 256 remaps of one slot after its close mark while the ACM holds its half,
+  which must give a short close, and 256 remaps of the solving slot, which
+  must void the commit, both with the generation back at its old value
 * stale limit 3 with 8 slots mapped and failing on clipping and 24 unmapped,
   across an N_int change and a disable and enable: every mapped slot goes
   stale, no unmapped slot does
+* stale limit 15 for 18,432 spectra, so the counts stop at 15 with exactly
+  one event per slot, then a limit of 3 written below the counts for another
+  two windows, which must fire nothing
 * disable for 300 spectra, enable, and a reset in mid-traffic followed by a
   fresh run
 
-``make build/unit/sched/passed`` runs it in under a second of wall time.
-Hand-made faults in the mark set and clear logic, the close-mark guard, the
-clip compare, the release timing and the restart clear were each caught. A
-fault in the remap term of the short flag alone is not caught, because the
-generation check gives the same outcome.
+``make build/unit/sched/passed`` runs it in about 386,000 cycles and a few
+seconds of wall time. Hand-made faults in the mark set and clear logic, the
+close-mark guard, the clip compare, the release timing and the restart clear
+were each caught. A copy of the unit that judges a close by the generation
+alone and never sets ``solve_remapped`` fails in the 256-remap phase, at the
+first close after the remaps, which it solves. A fault in the remap term of the
+short flag alone is not caught, because the generation check gives the same
+outcome.

@@ -310,6 +310,12 @@ The Q store is a ``qh_ram_1rw`` of 1024 words of 128 bits. Word
   the store, and a remap during the store blocks every write from the remap's
   own cycle on. The store's reads still run, and the solve takes the same
   number of cycles. Words written before the remap stay in the RAM.
+* Once ``qh_mgs`` has started, a remap of the slot fails the compare for the
+  rest of the solve, so only the generation compare at the start could be
+  fooled by 256 remaps. Between the close and that start lie the ``qh_bfp``
+  pass and the conversion, about 50 cycles, and 256 remaps need at least 256
+  ``TABLE_COMMIT`` writes, each behind a ``TABLE_WRITE`` that changes the
+  shadow, which the host port cannot carry in that time.
 * ``slotmap.remap`` clears the slot's valid bits in the next cycle, and wins
   over a write in the same cycle.
 * Reset clears every valid bit. A zero matrix clears the slot's bits.
@@ -350,6 +356,9 @@ requested two cycles after the row's ``q_rvalid``.
 After the fourth row the bank shift word is written (``bshift_wr``, one
 cycle) and ``commit_req`` is pulsed with the slot, the job's generation and
 ``commit_quiescent`` low. ``proj_busy`` stays high until ``commit_done``.
+Whether the commit is applied is decided in the weight store, which also
+discards it after any remap of the slot since the close (weight store unit
+document, section Spectrum boundary).
 
 Requantization
 ~~~~~~~~~~~~~~

@@ -46,8 +46,9 @@ wread       ``qh_wread_if.provider``         one weight read a cycle from qh_bf
 slotmap     ``qh_slotmap_if.monitor``        slot table, generations, remaps
 wproj       ``qh_wproj_if.wstore``           lock, quiescent reads, idle-bank
                                              writes, commit
-revert      ``qh_revert_if.wstore``          stale slots, use-projected and
-                                             active-bank bits
+revert      ``qh_revert_if.wstore``          stale slots, remap of the solving
+                                             slot, use-projected and active-bank
+                                             bits
 wload       ``qh_wload_if.wstore``           staging writes and weight-load groups
 hostrd      ``qh_hostrd_if.mem`` (17 bits)   host read window
 csr         ``qh_wstore_csr_if.wstore``      commit and group events, loaded bits
@@ -126,10 +127,10 @@ in this order and then held for the whole spectrum, the ``sos`` beat included:
 
 1. a slot with ``slotmap.remap`` set clears use-projected,
 2. a pending commit is applied if ``commit_gen`` equals ``slotmap.gen`` of its
-   slot (the generation after the remap). A normal commit flips the active
-   bank and sets use-projected. A commit with ``commit_quiescent`` clears
-   use-projected and leaves the bank. A commit with another generation is
-   discarded,
+   slot (the generation after the remap), the slot's ``slotmap.remap`` bit is
+   clear and ``revert.solve_remapped`` is low. A normal commit flips the
+   active bank and sets use-projected. A commit with ``commit_quiescent``
+   clears use-projected and leaves the bank. Any other commit is discarded,
 3. a slot with a pending revert clears use-projected.
 
 ``slotmap.remap``, ``slotmap.gen`` and ``slotmap.mapped`` are sampled in the
@@ -137,6 +138,12 @@ in this order and then held for the whole spectrum, the ``sos`` beat included:
 ``commit_req`` and ``revert`` bits are kept pending from the cycle they arrive
 and are decided at the first boundary after that cycle. A request that arrives
 in a boundary cycle waits for the next boundary.
+
+``revert.solve_remapped`` comes from the schedule unit and is high when the
+slot being solved has been remapped at any boundary since its close. The 8-bit
+generation alone would let a commit through after a multiple of 256 remaps, so
+the flag and the remap bit make the rule exact. The generation compare is kept,
+although in the assembled block the flag covers every case it catches.
 
 ``wproj.commit_done`` pulses in the cycle after the boundary that decided the
 commit, with ``wproj.commit_applied`` high if it was applied. In the same
@@ -292,26 +299,30 @@ all reads of one visit agree and the channel never returns to old weights. The
 projector locks channels (often the one being loaded), reads rows in bursts,
 writes the idle bank and commits with the current or a stale generation, some
 commits are quiescent, and remaps and reverts are aimed at the boundary that
-decides a commit. In about one commit request in four, the revert of the same
-slot is driven in the same cycle. Whenever such a commit is applied with
-nonzero rank, the slot's bank bit must have toggled and its use-projected bit
-must be clear after the boundary, as the interface document gives in section
-Registers, under Slot status, and the run with seed 1 reaches this 625 times.
-Host reads cover every region, and reset is applied in mid-traffic with traffic in the
-first cycle after it. The run is one million cycles and fails unless each of
-these cases was reached.
+decides a commit. About one commit in ten is made with
+``revert.solve_remapped`` high and the slot's present generation, which stands
+for a slot remapped a multiple of 256 times during its solve, and the flag also
+rises at random while a commit is pending. In about one commit request in four,
+the revert of the same slot is driven in the same cycle. Whenever such a commit
+is applied with nonzero rank, the slot's bank bit must have toggled and its
+use-projected bit must be clear after the boundary, as the interface document
+gives in section Registers, under Slot status, and the run with seed 1 reaches
+this 625 times. Host reads cover every region, and reset is applied in
+mid-traffic with traffic in the first cycle after it. The run is one million
+cycles and fails unless each of these cases was reached.
 
 ``dv/unit/wstore_edges/tb_qh_wstore_edges.sv`` drives the meetings of this
 document one at a time and checks each outcome against values the testbench
-computes from its own weight sets. It covers a commit and a revert requested
-in a boundary cycle (both wait for the next boundary), a commit requested
-just before a boundary, which the ``sos`` beat already reads, a quiescent
-commit, a commit and a revert of one slot in one cycle, a remap and a commit
-at one boundary, a group held back by beats 0 to 2 of its channel and started
-in the cycle of beat 3, a lock taken in the cycle in which a waiting group
-could start, a quiescent read in the ``lock_gnt`` cycle, a lock requested
-while a group of its channel is active, back-to-back host reads and requests
-on every port in the first cycle after reset. It also runs 200 cycles with an
-``sos`` in every cycle while the lock is requested, which holds the lock read
-off for the whole run, as the known-issues list gives in section Weaknesses.
-The run is about 900 cycles.
+computes from its own weight sets. It covers a commit and a revert requested in
+a boundary cycle (both wait for the next boundary), a commit requested just
+before a boundary, which the ``sos`` beat already reads, a quiescent commit, a
+commit and a revert of one slot in one cycle, a remap and a commit at one
+boundary, a commit with the slot's present generation while
+``revert.solve_remapped`` is high (discarded), a group held back by beats 0 to
+2 of its channel and started in the cycle of beat 3, a lock taken in the cycle
+in which a waiting group could start, a quiescent read in the ``lock_gnt``
+cycle, a lock requested while a group of its channel is active, back-to-back
+host reads and requests on every port in the first cycle after reset. It also
+runs 200 cycles with an ``sos`` in every cycle while the lock is requested,
+which holds the lock read off for the whole run, as the known-issues list gives
+in section Weaknesses. The run is about 900 cycles.
