@@ -208,15 +208,15 @@ document.
 
 A slot's consecutive-failure count (``SLOT_STATUS.FAIL_COUNT``) is raised by
 every close whose outcome is short, clipped or overrun, saturates at 15, and is
-cleared by an applied commit of the slot and by a remap. A stale event is
-raised once each time a failure moves the count onto ``STALE_LIMIT``. It sets
-the slot's bit in ``STALE_SLOTS`` and ``IRQ_STATUS.STALE``, counts once in
-``CNT_STALE_EVENTS``, and returns the slot to quiescent weights at the next
-boundary. With ``STALE_LIMIT`` at 15 the count stays at 15 after the event,
-and later failures raise no further event. A ``STALE_LIMIT`` written at or
-below a slot's present count raises no event and no revert for that slot. Its
-next event comes only after the count has been cleared and has climbed to the
-limit again.
+cleared by an applied commit of the slot and by a remap, which wins over a
+failure that meets it. A stale event is raised once each time a failure moves
+the count onto ``STALE_LIMIT``. It sets the slot's bit in ``STALE_SLOTS`` and
+``IRQ_STATUS.STALE``, counts once in ``CNT_STALE_EVENTS``, and returns the slot
+to quiescent weights at the next boundary. With ``STALE_LIMIT`` at 15 the count
+stays at 15 after the event, and later failures raise no further event. A
+``STALE_LIMIT`` written at or below a slot's present count raises no event and
+no revert for that slot while it stays there, until the count has been cleared
+and has climbed to the limit again.
 
 Interrupts
 ~~~~~~~~~~
