@@ -185,7 +185,7 @@ Control and schedule
 offset  name          access reset      fields
 ======= ============= ====== ========== ====================================================
 0x000   ID            RO     0x51485246 identification value
-0x004   VERSION       RO     0x00000009 major in 31:16, minor in 15:0
+0x004   VERSION       RO     0x00010000 major in 31:16, minor in 15:0
 0x008   CONTROL       RW     0          ENABLE (0): run the window schedule
 0x00C   STATUS        RO     0          SOLVER_BUSY (0), TABLE_PENDING (1), RING_BUSY (2)
 0x010   N_INT         RW     1024       VALUE (14:0): window length in spectra

@@ -59,7 +59,7 @@ package qh_regs_pkg;
 
   // identification values
   localparam logic [31:0] IdValue = 32'h5148_5246;
-  localparam logic [31:0] VersionValue = 32'h0000_0009;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
 
   // reset values
   localparam int unsigned NintReset = 1024;

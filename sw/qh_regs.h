@@ -104,7 +104,7 @@
 
 /* reset and identification values */
 #define QH_ID_VALUE                  0x51485246u
-#define QH_VERSION_VALUE             0x00000009u
+#define QH_VERSION_VALUE             0x00010000u
 #define QH_N_INT_RESET               1024u
 #define QH_N_INT_MIN                 1024u
 #define QH_N_INT_MAX                 16384u
