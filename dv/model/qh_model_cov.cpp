@@ -141,6 +141,7 @@ void CovModel::apply_table() {
   for (int slot = 0; slot < kCovSlots; ++slot) {
     if (next[slot] != slot_channel_[slot]) {
       slots_[slot].generation = (slots_[slot].generation + 1) & 0xff;
+      ++slots_[slot].remaps;
       slots_[slot].failures = 0;
       slots_[slot].use_projected = false;
       // a remap after the window's first boundary and up to its last makes it short
@@ -173,7 +174,7 @@ void CovModel::request_commit(int slot, bool projected) {
 // only an applied commit clears the failure count, and a discarded one leaves it to the remap that caused it
 void CovModel::decide_commit() {
   SlotState& state = slots_[solve_->slot];
-  if (state.generation == solve_->generation) {
+  if (state.remaps == solve_->remaps) {
     state.failures = 0;
     ++counters_.commits_applied;
     state.use_projected = solve_->projected;
@@ -350,7 +351,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
   switch (close.outcome) {
     case Outcome::solved:
       ++counters_.solved;
-      solve_ = Solve{slot, state.window_generation, false, false};
+      solve_ = Solve{slot, state.remaps, false, false};
       break;
     case Outcome::unmapped: ++counters_.unmapped; break;
     case Outcome::short_window: ++counters_.short_window; break;

@@ -119,7 +119,7 @@ class CovModel {
   int solving_slot() const { return solve_ ? solve_->slot : -1; }
   bool commit_pending() const { return solve_ && solve_->requested; }
   // whether the pending commit would be applied if the next boundary remapped nothing
-  bool commit_would_apply() const { return solve_ && slots_[solve_->slot].generation == solve_->generation; }
+  bool commit_would_apply() const { return solve_ && slots_[solve_->slot].remaps == solve_->remaps; }
   // the projector has requested the commit of the slot's latest solved close, decided at the next boundary;
   // projected is false for a rank-0 commit or a channel never loaded, which return the slot to quiescent
   void request_commit(int slot, bool projected = false);
@@ -184,6 +184,8 @@ class CovModel {
 
   struct SlotState {
     unsigned generation = 0;
+    // every remap since reset, which the 8-bit generation does not tell apart after 256
+    uint64_t remaps = 0;
     unsigned failures = 0;
     bool open = false;
     unsigned window_generation = 0;
@@ -237,7 +239,7 @@ class CovModel {
 
   struct Solve {
     int slot = 0;
-    unsigned generation = 0;
+    uint64_t remaps = 0;   // the slot's remaps when the close was carried out
     bool requested = false;
     bool projected = false;
   };

@@ -428,6 +428,58 @@ void test_tracked_solver() {
   CHECK(model.solving_slot() == 2, "solving slot %d", model.solving_slot());
 }
 
+// A remap during a solve discards its commit, and so do 256 of them, which bring the 8-bit generation back
+// to the solved window's.
+void test_wrapped_generation() {
+  std::printf("remaps during a solve, generation wrapped\n");
+  for (unsigned remaps : {0u, 255u, 256u, 257u}) {
+    CovModel model;
+    model.track_solver(true);
+    model.write_nint(1024);
+    model.write_enable(true);
+    model.write_shadow(10, 0);
+    model.commit_shadow();
+    const Snapshot quiet{};
+    auto spectrum = [&model, &quiet] {
+      model.boundary();
+      if (model.channel_of_slot(0) >= 0) model.snapshot(0, quiet);
+      model.end_spectrum(Fate::captured);
+      model.closes().clear();
+    };
+    for (unsigned n = 0; n < 1024 + 1; ++n) spectrum();
+    CHECK(model.solving_slot() == 0, "%u remaps: slot 0 not solving", remaps);
+    const unsigned generation = model.generation(0);
+
+    // an odd count moves through channel 11 once, so every count ends on channel 10
+    std::vector<int> path;
+    if (remaps % 2) path = {-1, 11, 10};
+    while (path.size() < remaps) path.insert(path.end(), {-1, 10});
+    int channel = 10;
+    for (int next : path) {
+      if (channel >= 0) model.write_shadow(channel, -1);
+      if (next >= 0) model.write_shadow(next, 0);
+      model.commit_shadow();
+      spectrum();
+      channel = next;
+    }
+    CHECK(model.channel_of_slot(0) == 10 && model.generation(0) == ((generation + remaps) & 0xff),
+          "%u remaps: channel %d, generation %u from %u", remaps, model.channel_of_slot(0), model.generation(0),
+          generation);
+    CHECK(model.solver_busy() && model.commit_would_apply() == (remaps == 0), "%u remaps: busy %d, would apply %d",
+          remaps, model.solver_busy(), model.commit_would_apply());
+
+    model.request_commit(0, true);
+    spectrum();
+    const bool applied = remaps == 0;
+    CHECK(!model.solver_busy() && model.counters().commits_applied == applied &&
+              model.counters().commits_discarded == !applied && model.use_projected(0) == applied &&
+              model.active_bank(0) == unsigned(applied),
+          "%u remaps: applied %llu, discarded %llu, projected %d, bank %u", remaps,
+          (unsigned long long)model.counters().commits_applied, (unsigned long long)model.counters().commits_discarded,
+          model.use_projected(0), model.active_bank(0));
+  }
+}
+
 void test_restart() {
   std::printf("N_int change restarts the schedule\n");
   Bench bench(31);
@@ -561,6 +613,7 @@ int main(int argc, char** argv) {
   test_failure_count();
   test_restart();
   test_tracked_solver();
+  test_wrapped_generation();
   if (argc == 3) test_against_numpy(argv[1], argv[2]);
   std::printf(failures ? "qh_model_cov_test: FAIL (%d)\n" : "qh_model_cov_test: PASS\n", failures);
   return failures ? 1 : 0;
