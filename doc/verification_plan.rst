@@ -277,7 +277,9 @@ A test that compares the count after a solve therefore stops the input, waits
 until the projector has written the shift word of the idle bank, which comes
 just before the request, and reports the request to the model. The model
 decides the commit at the next boundary, after any remap there, and applies it
-only when the slot's generation still equals that of the solved window.
+only when the slot has not been remapped since the close. It counts the remaps
+of each slot in full for this, because 256 of them bring the 8-bit generation
+back to the solved window's.
 
 The model can also follow the solver itself. With tracking on, a solved close
 makes the solver busy until the boundary that applies or discards its commit.
@@ -326,7 +328,9 @@ direct sum over the spectra it captured. With the solver tracked, it checks
 overruns during a solve, the clipped and short rules ahead of the overrun
 rule, a commit that frees the solver and one discarded by a remap, a slot's
 own commit clearing its count, and two closes of one half, of which the
-first is solved and the second is an overrun. The windows the restart drops must add
+first is solved and the second is an overrun. It also solves one slot and
+remaps it 0, 255, 256 and 257 times before the commit, ending on its own
+channel, and only the commit without a remap may be applied. The windows the restart drops must add
 no outcome and no failure count, and the restart must clear a start mark that
 no half carried, because its spectrum and the first spectra after the restart
 were aborted. Given the repository root and a folder, it also compares one
@@ -475,9 +479,10 @@ line of its uncut run, another test of the list reaches it. Most such lines
 are entries of the reciprocal square root seed table, which a run reaches or
 not with its own data. The exceptions are cov_export_read_in_pass, which
 was written with its spectra cut and has not been run uncut, and
-solver_overrun_stale_revert, solver_overrun_remap_store and
-window_wait_whole_spectra, which were written with their spectra cut and have
-run neither uncut nor on the coverage build.
+solver_overrun_stale_revert, solver_overrun_remap_store,
+window_wait_whole_spectra and the four solver_remap_wrap tests, which were
+written with their spectra cut and have run neither uncut nor on the coverage
+build.
 
 .. list-table::
    :header-rows: 1
@@ -638,6 +643,15 @@ run neither uncut nor on the coverage build.
      - short
    * - solver_overrun_remap_store
      - slot 0 with the first window of solver_stale_revert, which commits bank 1 and leaves the eigenvectors as its warm start, and scattered samples in its second window, whose solve is tracked. Slot 2's close during that solve is an overrun. The input then stops, and runs forked there, which pass no boundary, find the cycle of SOLVE_DONE and, one run per word, when each warm-start store word changes, by reads from 2,000 cycles before SOLVE_DONE. The sos that moves slot 0 from channel 40 to channel 41 is then placed at the cycle that leaves most store words clearly on each side. A word whose change a forked read had returned two or more cycles before the sos must hold the new solve's value, a word still unchanged at a read issued three or more cycles after it must hold the old value, and no word may mix the two. The commit must be discarded at a boundary after the move, with one discard counted, ``USE_PROJECTED`` clear, ``ACTIVE_BANK`` 1, ``FAIL_COUNT`` 0 and channel 41 in ``SLOT_STATUS``. Channel 40 must run on bank 1 from the commit and on its quiescent set from the move, and channel 41 on its own quiescent set throughout. Records, counters and every ``SLOT_STATUS`` word are compared against the model at the end. With seed 1 the 32 words are written about five cycles apart, and the move falls between words 15 and 16. Built with ``qh_mgs`` as it was before its store compared the generation for every word, the same seed fails with all 32 words from the new solve. About 350,000 cycles, with one forked run of about 15,000 cycles and 32 of about 2,000
+     - short
+   * - solver_remap_wrap_256
+     - slot 0 on channel 40 with the stimulus of solver_rank_threshold, which gives rank 4, under 24 iterations with tolerance 0, and the solver tracked. Once ``SOLVING`` shows after the close, channel 40 is unmapped and mapped back, one table commit and one boundary for each of the 256 remaps, so that ``SLOT_STATUS.GEN`` reads the window's generation again. ``MAPPED``, ``CHANNEL`` and ``GEN`` are read in every spectrum against the table written and one increment per remap, and after the last remap ``SOLVER_BUSY`` must still be high with no commit counted. The commit must then be discarded, by the model as well, with ``CNT_COMMITS_DISCARDED`` 1, ``CNT_COMMITS_APPLIED`` 0 and ``USE_PROJECTED`` and ``ACTIVE_BANK`` clear. Projected bank 0 of slot 0, the channel's quiescent set and slot 0's warm-start store must read back as they were before the solve, ``SLOT_RESULT`` must give rank 4 after 24 iterations, the counters and every ``SLOT_STATUS`` word must equal the model's, and every spectrum of the channel must be bit-exact on its quiescent set. The window is cut as in solver_overrun_stale_revert, the spectra that carry the remaps after 32 channels, and the rest is whole. About 260,000 cycles
+     - short
+   * - solver_remap_wrap_255 and solver_remap_wrap_257
+     - the same with 255 and 257 remaps. An odd count takes the slot once through channel 41 (unmapped, then channel 41, then channel 40), so that it still ends on channel 40, with ``GEN`` one below or one above the window's
+     - short
+   * - solver_remap_wrap_0
+     - the same stimulus without a remap, where the commit is applied. Bank 1 must be within one step of the exact projection and the warm start must hold the eigenvectors, and the channel must run on bank 1 from the commit boundary
      - short
    * - solver_projection_saturation
      - slot 0 with the stimulus of solver_rank_threshold and every beam of the quiescent set equal to 2047 u_0 with one input flipped, so that the rank-4 projection takes that input to -3582 u_0. Beams 0 to 3 have a quiescent shift of 0 and saturate, beams 4 to 7 a shift of 1, which the requantization lowers to 0. The bank within one step of the exact projection under the requantization rule, and ||Q^H w'|| / ||w|| against 2^-10 on every beam with Q the exact subspace. Listed as a known failure, because the saturated beams give about 2^-4.4. The window is cut as in solver_rank_threshold and the 60 spectra after the close are whole, about 140,000 cycles against 1.1 million, with the same ratio in every beam and the same cover points

@@ -1680,3 +1680,181 @@ QH_TEST(solver_overrun_remap_store, 900000) {
   h.log("bank 0 shift word of slot 0 after the discard " + hex(idle_shift) + ", quiescent shift of channel " +
         num(channel) + " " + hex(quiescent.shift));
 }
+
+namespace {
+
+// spectra that carry the table writes of one remap, long enough for a status read, three writes and the
+// commit polls of a tracked run
+constexpr unsigned kRemapCut = 32;
+
+// the slot's channel after each remap, -1 for unmapped. An odd count passes once through the detour
+// channel, so that every count ends on the channel it started from.
+std::vector<int> remap_path(unsigned remaps, unsigned channel, unsigned detour) {
+  std::vector<int> path;
+  if (remaps % 2) path = {-1, int(detour), int(channel)};
+  while (path.size() < remaps) path.insert(path.end(), {-1, int(channel)});
+  return path;
+}
+
+// Slot 0 solves the Walsh window at rank 4 under 24 iterations. While the solve runs, the slot is remapped
+// the given number of times, one table commit and one boundary each, and ends on its own channel. Any
+// remap must discard the commit, and 256 of them bring SLOT_STATUS.GEN back to the solved window's value.
+// With none the commit is applied. The covariance model follows the solver and decides each commit.
+void remap_during_one_solve(Harness& h, unsigned remaps) {
+  constexpr unsigned kSlot = 0;
+  constexpr uint64_t kFirstClose = kWalshNint, kFirstRemap = kFirstClose + 4, kTail = 12;
+  const RankCase setting{kSlot, 4, 24, 0, 896};
+  const unsigned channel = rank_channel(kSlot), detour = channel + 1;
+  const uint64_t last_remap = kFirstRemap + remaps;
+  const bool applies = remaps == 0;
+  CovBench bench(h);
+  bench.track_solver();
+  bench.commit_projected = [](int slot) { return slot == int(kSlot); };
+  const WeightSet quiescent = random_weight_set(h.rng(), 2048, 0, 15);
+  const unsigned quiescent_version = load_quiescent(h, channel, quiescent);
+
+  // reset leaves both RAMs with their random contents
+  const WarmWords old_warm = read_warm(h, kSlot);
+  const WeightSet old_bank = read_bank(h, 0, kSlot);
+
+  bench.sample = [channel](uint64_t spectrum, unsigned at) {
+    if (at != channel) return Vector{};
+    return spectrum < kFirstClose ? walsh_vector(spectrum) : walsh_held(spectrum);
+  };
+  cut_tracked(bench, kFirstClose, [](uint64_t s) { return period_edge(s); });
+  for (uint64_t s = kFirstRemap; s < last_remap; ++s) bench.aborts[s] = {Abort::early_sos, kRemapCut};
+
+  program_solver(h, setting);
+  bench.clip_limit(QH_CLIP_LIMIT_VALUE_MASK);
+  bench.map(channel, kSlot);
+  bench.commit_table();
+  bench.enable(true);
+  h.sink.check = false;
+  bench.start(SourceRate::full, last_remap + 400, true);
+
+  // the close is carried out in the whole spectra after the window
+  if (!bench.wait_boundaries(kFirstRemap + 1, 1500000)) fail("stream stalled before the first remap");
+  const uint32_t window_status = h.axil.read(QH_SLOT_STATUS(kSlot));
+  const unsigned generation = status_field(window_status, QH_SLOT_STATUS_GEN_MASK, QH_SLOT_STATUS_GEN_SHIFT);
+  h.log("solve of the window: SLOT_STATUS " + qh_model::describe_slot_status(window_status));
+  if (!(window_status & QH_SLOT_STATUS_SOLVING_MASK) || bench.model.solving_slot() != int(kSlot))
+    fail("slot 0 is not solving after its close, in the design or in the model");
+
+  // one remap per spectrum, its writes at least 16 cycles after the boundary that applied the one before
+  const std::vector<int> path = remap_path(remaps, channel, detour);
+  int mapped = int(channel);
+  for (unsigned n = 0; n <= remaps; ++n) {
+    const uint64_t spectrum = kFirstRemap + n;
+    if (!bench.wait_boundaries(spectrum + 1, 20000)) fail("stream stalled at remap " + num(n));
+    h.step(16);
+    const uint32_t status = h.axil.read(QH_SLOT_STATUS(kSlot));
+    const bool seen_mapped = status & QH_SLOT_STATUS_MAPPED_MASK;
+    const unsigned seen_channel = status_field(status, QH_SLOT_STATUS_CHANNEL_MASK, QH_SLOT_STATUS_CHANNEL_SHIFT);
+    const unsigned seen_generation = status_field(status, QH_SLOT_STATUS_GEN_MASK, QH_SLOT_STATUS_GEN_SHIFT);
+    if (seen_mapped != (mapped >= 0) || (mapped >= 0 && seen_channel != unsigned(mapped)) ||
+        seen_generation != ((generation + n) & 0xff))
+      fail("after " + num(n) + " remaps SLOT_STATUS " + qh_model::describe_slot_status(status) + ", expected " +
+           (mapped >= 0 ? "channel " + num(mapped) : std::string("unmapped")) + " and generation " +
+           num((generation + n) & 0xff));
+    if (n == remaps) break;
+    if (mapped >= 0) bench.unmap(unsigned(mapped));
+    if (path[n] >= 0) bench.map(unsigned(path[n]), kSlot);
+    bench.commit_table();
+    if (bench.boundaries() != spectrum + 1) fail("a boundary passed the table writes of remap " + num(n));
+    mapped = path[n];
+  }
+  h.log(num(remaps) + " remaps applied at boundaries " + num(kFirstRemap + 1) + " to " + num(last_remap) +
+        ", SLOT_STATUS.GEN " + num(generation) + " in the window and " + num((generation + remaps) & 0xff) + " now");
+
+  // every remap must have fallen inside the solve
+  if (!(h.axil.read(QH_STATUS) & QH_STATUS_SOLVER_BUSY_MASK) || h.axil.read(QH_CNT_COMMITS_APPLIED) ||
+      h.axil.read(QH_CNT_COMMITS_DISCARDED) || !bench.commits.empty())
+    fail("the commit was decided before the last remap, so the solve is too short for the remaps");
+
+  const CovBench::CommitSeen commit = first_commit(bench, kSlot, 400000);
+  h.log("commit " + std::string(commit.applied ? "applied" : "discarded") + " at boundary " + num(commit.boundary) +
+        ", " + num(commit.boundary - last_remap) + " boundaries after the last remap");
+  if (!bench.wait_boundaries(commit.boundary + kTail, 40000)) fail("stream stalled after the commit");
+  bench.stop_feeding();
+  bench.finish();
+
+  Findings findings;
+  findings.check(commit.applied == applies,
+                 std::string("the commit was ") + (commit.applied ? "applied" : "discarded") + " after " + num(remaps) +
+                     " remaps");
+  auto expect = [&](uint32_t address, uint32_t want, const std::string& name) {
+    expect_read(h, findings, address, want, name);
+  };
+  expect(QH_CNT_COMMITS_APPLIED, applies ? 1 : 0, "CNT_COMMITS_APPLIED");
+  expect(QH_CNT_COMMITS_DISCARDED, applies ? 0 : 1, "CNT_COMMITS_DISCARDED");
+  expect(QH_CNT_OUTCOME_SOLVED, 1, "CNT_OUTCOME_SOLVED");
+  expect(QH_CNT_SOLVES_DONE, 1, "CNT_SOLVES_DONE");
+  expect(QH_STATUS, 0, "STATUS");
+  const uint32_t result = h.axil.read(QH_SLOT_RESULT(kSlot));
+  findings.check((result & QH_SLOT_RESULT_RANK_MASK) == expected_rank(setting) &&
+                     status_field(result, QH_SLOT_RESULT_ITERATIONS_MASK, QH_SLOT_RESULT_ITERATIONS_SHIFT) ==
+                         setting.max_iter,
+                 "SLOT_RESULT " + hex(result) + ", expected rank " + num(expected_rank(setting)) + " after " +
+                     num(setting.max_iter) + " iterations");
+  const uint32_t status = h.axil.read(QH_SLOT_STATUS(kSlot));
+  h.log("after the commit: SLOT_STATUS " + qh_model::describe_slot_status(status));
+  findings.check(bool(status & QH_SLOT_STATUS_USE_PROJECTED_MASK) == applies &&
+                     status_field(status, QH_SLOT_STATUS_ACTIVE_BANK_MASK, QH_SLOT_STATUS_ACTIVE_BANK_SHIFT) ==
+                         unsigned(applies),
+                 "SLOT_STATUS " + qh_model::describe_slot_status(status) + ", expected USE_PROJECTED and ACTIVE_BANK " +
+                     num(applies));
+  findings.check((status & QH_SLOT_STATUS_MAPPED_MASK) &&
+                     status_field(status, QH_SLOT_STATUS_CHANNEL_MASK, QH_SLOT_STATUS_CHANNEL_SHIFT) == channel &&
+                     status_field(status, QH_SLOT_STATUS_GEN_MASK, QH_SLOT_STATUS_GEN_SHIFT) ==
+                         ((generation + remaps) & 0xff),
+                 "SLOT_STATUS " + qh_model::describe_slot_status(status) + ", expected channel " + num(channel) +
+                     " and generation " + num((generation + remaps) & 0xff));
+  try {
+    bench.check_outcome_counters();
+    check_slot_words(bench);
+  } catch (const TestFailure& failure) {
+    findings.check(false, failure.what());
+  }
+
+  // bank 0 stays in force, and the quiescent set and the warm start are left as they were
+  unsigned version = quiescent_version;
+  if (applies) {
+    const WeightSet bank = read_bank(h, 1, kSlot);
+    check_projection(h, bank, quiescent, expected_rank(setting), "applied commit");
+    check_warm_start(h, setting, "applied commit");
+    version = h.model.add_version(channel, bank, commit.boundary);
+    h.model.require_version(channel, version, commit.boundary);
+  } else {
+    findings.check(read_bank(h, 0, kSlot) == old_bank, "projected bank 0 of slot 0 changed");
+    const WindowSet window = read_window(h, channel);
+    findings.check(window == window_of(quiescent),
+                   "quiescent set of channel " + num(channel) + window_difference(window, window_of(quiescent)));
+    const WarmWords warm = read_warm(h, kSlot);
+    unsigned changed = 0;
+    for (unsigned e = 0; e < kWarmElements; ++e) changed += warm[e] != old_warm[e];
+    findings.check(changed == 0, num(changed) + " warm-start elements of slot 0 written by the discarded solve");
+  }
+
+  // the channel on its quiescent set throughout, or on bank 1 from the commit
+  h.sink.check = true;
+  try {
+    h.checker.check_pending(h);
+    if (!h.drain(400000)) fail("output did not drain");
+  } catch (const TestFailure& failure) {
+    findings.check(false, std::string("output: ") + failure.what());
+  }
+  for (const auto& [key, spectra] : h.checker.version_use)
+    if (key.first == channel)
+      h.log("channel " + num(channel) + " ran " + num(spectra) + " spectra on version " + num(key.second));
+  findings.check(h.checker_version(channel) == version,
+                 "channel " + num(channel) + " ended on version " + num(h.checker_version(channel)) + ", expected " +
+                     num(version));
+  findings.finish(h, h.options().test.c_str());
+}
+
+}  // namespace
+
+QH_TEST(solver_remap_wrap_0, 700000) { remap_during_one_solve(h, 0); }
+QH_TEST(solver_remap_wrap_255, 700000) { remap_during_one_solve(h, 255); }
+QH_TEST(solver_remap_wrap_256, 700000) { remap_during_one_solve(h, 256); }
+QH_TEST(solver_remap_wrap_257, 700000) { remap_during_one_solve(h, 257); }
