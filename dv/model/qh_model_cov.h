@@ -170,6 +170,7 @@ class CovModel {
     bool start = false;
     bool close = false;
     unsigned generation = 0;
+    uint64_t remaps = 0;
   };
 
   struct Half {
@@ -182,13 +183,15 @@ class CovModel {
     std::array<uint64_t, kCovSlots> close_boundary{};
   };
 
+  // Validity is judged on a remap count that never wraps, not on the 8-bit generation,
+  // so that a slot remapped a multiple of 256 times is still seen as moved.
   struct SlotState {
     unsigned generation = 0;
-    // every remap since reset, which the 8-bit generation does not tell apart after 256
     uint64_t remaps = 0;
     unsigned failures = 0;
     bool open = false;
     unsigned window_generation = 0;
+    uint64_t window_remaps = 0;
     Triangle sums{};
     unsigned snapshots = 0;
     unsigned clipped = 0;
@@ -239,7 +242,7 @@ class CovModel {
 
   struct Solve {
     int slot = 0;
-    uint64_t remaps = 0;   // the slot's remaps when the close was carried out
+    uint64_t remaps = 0;
     bool requested = false;
     bool projected = false;
   };
