@@ -173,11 +173,13 @@ Checks not run or not in CI
        record sequence number is run past 2^16 - 1, nor SPECTRUM past
        2^32 - 1. The ready rules of the host port (section
        AXI4-Lite) are checked in every cycle only by the ``regs_edges`` unit
-       testbench on ``qh_regs``. No top-level test remaps a slot a multiple of
-       256 times after its window, so the discard of such a close or commit
-       (section Registers, under Slot status) is checked only by the schedule
-       and weight store unit testbenches, the covariance model's self-test and
-       the assertions of ``qh_sched_checker``.
+       testbench on ``qh_regs``. The top-level test solver_remap_wrap_256
+       remaps a slot 256 times during its solve and checks that the commit is
+       discarded. No top-level test remaps a slot a multiple of 256 times
+       between its close mark and its close, so the short outcome of such a
+       close (section Registers, under Slot status) is checked only by the
+       schedule unit testbench, the covariance model's self-test and the
+       assertions of ``qh_sched_checker``.
    * - Stale rule at its ends
      - A ``FAIL_COUNT`` held at 15 under ``STALE_LIMIT`` 15 and a
        ``STALE_LIMIT`` written below a slot's count are reached only by the
