@@ -104,16 +104,6 @@ Checks not run or not in CI
          die it has only been synthesized. ``wstore_row`` and
          ``wstore_host``, on the same kind of die, meet every criterion in
          their second attempts.
-       * ``mvu_file_reduced`` misses setup at WC by 14.0 ps in its first
-         attempt, from the ``z_col`` input port through the read select of
-         the Z file to the ``z_data`` output port, a combinational path that
-         the sub-unit's 500 ps port delays leave 667 ps. The read addresses
-         are now registered in ``qh_mvu_file``, with the sequencer sending
-         them a cycle ahead, and the synthesis of the new RTL meets setup with
-         +479.5 ps (synthesis document, section Results). Its second layout,
-         on that RTL, is pending. So is a new layout of ``mvu_seq``, which now
-         forms the next read address and whose synthesis slack on its paths
-         from input to output port fell from +222.7 to +140.0 ps.
 
        So the block is not yet a release.
    * - ``make ci`` run time

@@ -555,7 +555,7 @@ qh_bf_tree          1,947  2,715  0        0   +509.2   +42.2   +863.4   +31.0  
 qh_bf_cmac          2,428  2,514  0        0   +144.8   +79.8   +696.8   +37.7   +48.4         met
 qh_acm_load         3,603  4,304  0        0   +506.0   +30.2   +595.2   +24.0   +24.0         met
 qh_mvu_tri          3,702  4,672  0        0   +526.9   +44.0   +602.3   +31.8   +31.8         met
-qh_mvu_seq          4,136  5,953  0        0   +177.5   +60.2   +460.1   +34.5   +34.5         met
+qh_mvu_seq          4,263  6,132  0        0   +55.0    +69.9   +390.7   +38.0   +40.0         met
 qh_acm_entry        5,011  5,966  0        0   +65.8    +4.2    +663.0   +11.9   +11.9         met
 qh_mvu_datapath     6,713  8,165  0        0   +190.6   +0.0    +436.8   +0.0    +0.0          met
 qh_bf_acc           8,260  8,715  0        0   +325.0   +29.0   +779.7   +23.8   +23.8         met
@@ -572,11 +572,10 @@ qh_bfp              23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4   
 qh_mgs              25,172 26,560 0        0   +102.4   +54.0   +537.0   +10.0   +20.9         met
 qh_proj_reduced     32,374 34,125 0        0   +107.3   +38.0   +530.7   +28.0   +28.0         met
 qh_ingest_reduced   26,356 27,295 0        0   +43.1    +36.4   +357.1   +3.0    +8.8          met
-qh_mvu_file_reduced 25,022 25,317 0        0   -14.0    +43.8   +302.4   +33.3   +33.3         missed
+qh_mvu_file_reduced 25,071 24,640 0        0   +104.4   +3.4    +635.3   +9.8    +9.8          met
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table but ``qh_mvu_file_reduced`` meets every layout
-criterion.
+Every design in the table meets every layout criterion.
 ``qh_wstore_bank`` missed setup at WC by 69.5 ps in its first attempt, on the
 projected-bank choice, a combinational path of 16 cells from the ``gen`` input
 port through the generation compare and the slot select to the
@@ -687,10 +686,12 @@ straight into its address flop, against +23.9 ps before. On the RTL before the c
 from ``pend_z[1]`` to ``gnt[0]``, so the new address select takes 83 ps of
 the sequencer's port-to-port margin. A first version that formed the address
 from the whole next state gave +39.9 ps, from ``pend_z`` through the hazard,
-issue and accept decode and the column lookups to ``next_v_col``. The second
-layout of ``mvu_file_reduced`` on the new RTL has not been run, so the layout
-table gives the first, and the ``qh_mvu_seq`` layout in the table is that of
-the RTL before the change.
+issue and accept decode and the column lookups to ``next_v_col``. Both layouts on the new RTL meet every criterion, and the table gives them.
+The second attempt of ``mvu_file_reduced`` has +104.4 ps of setup slack at
+WC and +9.8 ps of hold at BC, and its detailed routing took 45 minutes on
+four threads with a peak of 10.1 GB. ``mvu_seq`` has +55.0 ps at WC, against
++177.5 ps in its layout of the RTL before the change, and +38.0 ps of hold
+at BC.
 
 ``qh_mgs`` missed hold at BC in its first attempt by 1.8 ps from
 ``u_ctrl.u_cmd.store_wdata[4]`` to the write data of its Q-store macro, and by

@@ -135,7 +135,7 @@ the plan has its report.
 | qh_bf_cmac | sub-unit of qh_bf | 2,428 | 2,514 of 2,514 | 0 | +144.8 ps | +37.7 ps | `make pnr` |
 | qh_acm_load | sub-unit of qh_acm | 3,603 | 4,304 of 4,304 | 0 | +506.0 ps | +24.0 ps | `make pnr` |
 | qh_mvu_tri | sub-unit of qh_mvu | 3,702 | 4,672 of 4,672 | 0 | +526.9 ps | +31.8 ps | `make pnr` |
-| qh_mvu_seq | sub-unit of qh_mvu | 4,136 | 5,953 of 5,953 | 0 | +177.5 ps | +34.5 ps | `make pnr` |
+| qh_mvu_seq | sub-unit of qh_mvu | 4,263 | 6,132 of 6,132 | 0 | +55.0 ps | +38.0 ps | `make pnr` |
 | qh_acm_entry | sub-unit of qh_acm | 5,011 | 5,966 of 5,966 | 0 | +65.8 ps | +11.9 ps | `make pnr` |
 | qh_mvu_datapath | sub-unit of qh_mvu | 6,713 | 8,165 of 8,165 | 0 | +190.6 ps | +0.0 ps | `make pnr` |
 | qh_bf_acc | sub-unit of qh_bf | 8,260 | 8,715 of 8,715 | 0 | +325.0 ps | +23.8 ps | `make pnr` |
@@ -152,7 +152,7 @@ the plan has its report.
 | qh_mgs | whole | 25,172 | 26,560 of 26,560 | 0 | +102.4 ps | +10.0 ps | `make pnr` |
 | qh_proj_reduced | qh_proj at 4 beams | 32,374 | 34,125 of 34,125 | 0 | +107.3 ps | +28.0 ps | `make pnr` |
 | qh_ingest_reduced | qh_ingest at 32 channels | 26,356 | 27,295 of 27,295 | 0 | +43.1 ps | +3.0 ps | `make pnr` |
-| qh_mvu_file_reduced | qh_mvu_file without the V file | 25,022 | 25,317 of 25,317 | 0 | -14.0 ps (missed) | +33.3 ps | `make pnr` |
+| qh_mvu_file_reduced | qh_mvu_file without the V file | 25,071 | 24,640 of 24,640 | 0 | +104.4 ps | +9.8 ps | `make pnr` |
 
 Input hold at BC is met in every design above, with the SDC's 20 ps minimum
 input delay.
