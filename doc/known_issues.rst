@@ -76,7 +76,7 @@ Checks not run or not in CI
    * - ``make pnr``
      - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
        both sub-units of ``qh_regs``, ``wstore_read``, ``wstore_row``, ``wstore_host``,
-       ``wstore_bank``, nine
+       ``wstore_stage``, ``wstore_bank``, nine
        sub-units of ``qh_acm`` and ``qh_mvu``, ``qh_mgs``, ``proj_reduced``
        and ``ingest_reduced`` meet every layout criterion with the present config
        and SDC (synthesis document, section Results). The misses and the
@@ -98,12 +98,6 @@ Checks not run or not in CI
          memory. It has not been routed, and its best figure is the -28.2 ps
          estimate. The fix proposed in the synthesis document (section
          Results) has not been made.
-       * ``wstore_stage`` reached detailed routing in its first attempt and
-         was stopped by the out-of-memory killer at 14.4 GB. Its pins now sit
-         one track apart on a die of about a quarter of the area, and on that
-         die it has only been synthesized. ``wstore_row`` and
-         ``wstore_host``, on the same kind of die, meet every criterion in
-         their second attempts.
 
        So the block is not yet a release.
    * - ``make ci`` run time
@@ -136,8 +130,8 @@ Checks not run or not in CI
        meets it with +3.5 ps in its second and +20.9 ps in its third.
        ``ingest_reduced`` meets it with
        +0.6 ps in its first attempt and +8.8 ps in its second. ``qh_wstore``
-       is laid out only as sub-units, of which ``wstore_read``, ``wstore_row``,
-       ``wstore_host`` and ``wstore_bank`` meet input hold and the others have not been routed.
+       is laid out only as sub-units, of which every one but ``wstore_ram`` meets input hold, and
+       ``wstore_ram`` has not been routed.
    * - Register collisions not reached
      - A counter's saturation at 2^32 - 1 is out of reach of a top-level
        simulation and is reached only by the ``regs_edges`` unit testbench

@@ -549,6 +549,7 @@ design              cells  nets   unrouted DRC setup WC hold WC setup BC hold BC
 qh_wstore_read      2,830  3,589  0        0   +328.7   +0.0    +509.5   +0.0    +0.0          met
 qh_wstore_row       12,380 27,532 0        0   +302.2   +62.6   +670.5   +26.5   +26.5         met
 qh_wstore_host      16,442 30,920 0        0   +242.4   +45.0   +624.6   +24.5   +24.5         met
+qh_wstore_stage     22,309 27,278 0        0   +255.6   +43.3   +575.2   +29.2   +29.2         met
 qh_bf_scale         1,355  1,563  0        0   +345.0   +11.1   +792.8   +16.6   +16.6         met
 qh_mvu_norm         1,510  1,614  0        0   +627.1   +44.3   +938.6   +33.2   +33.2         met
 qh_bf_tree          1,947  2,715  0        0   +509.2   +42.2   +863.4   +31.0   +31.0         met
@@ -563,7 +564,7 @@ qh_bf_out           9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4   
 qh_dma              10,354 12,552 0        0   +106.2   +0.0    +536.4   +0.0    +0.0          met
 qh_acm_rdport       12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35.0         met
 qh_mvu_lane         12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
-qh_sched            12,413 13,707 0        0   +64.9    +37.5   +361.6   +26.1   +26.1         met
+qh_sched            12,582 13,934 0        0   +48.5    +36.4   +349.7   +26.7   +26.7         met
 qh_regs_control     15,796 17,518 0        0   +179.7   +5.5    +447.7   +13.8   +13.8         met
 qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
 qh_wstore_bank      16,702 16,683 0        0   +33.0    +55.5   +336.8   +33.7   +33.7         met
@@ -782,7 +783,12 @@ criterion with +302.2 ps of setup slack at WC and +26.5 ps of hold at BC.
 ``wstore_host`` went on from its placement in the same way. Its detailed
 routing took 50 minutes on four threads with a peak of 9.5 GB, and it meets
 every criterion with +242.4 ps of setup slack at WC and +24.5 ps of hold at
-BC. The table gives both runs.
+BC. ``wstore_stage`` reached detailed routing in its second attempt and was
+stopped there by the out-of-memory killer, when a third layout beside it
+grew by 14 GB within minutes. Its third attempt went on from global routing
+with two other layouts beside it, took 40 minutes on three threads with a
+peak of 11.0 GB, and meets every criterion with +255.6 ps of setup slack at
+WC and +29.2 ps of hold at BC. The table gives the three runs.
 
 ``wstore_ram`` stopped in detailed placement on its first attempt, when one
 buffer that the timing repair had put on a port net found no site. Nearly
@@ -1051,9 +1057,8 @@ Not run
 The following were not run or did not finish, and none of them counts as
 passed:
 
-- ``make pnr`` to the end of ``wstore_ram`` and ``wstore_stage``.
-  ``wstore_ram`` passed global routing on the present RTL, and its detailed
-  routing was stopped for memory.
+- ``make pnr`` to the end of ``wstore_ram``, which passed global routing
+  on the present RTL, and whose detailed routing was stopped for memory.
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with

@@ -129,6 +129,7 @@ the plan has its report.
 | qh_wstore_read | sub-unit of qh_wstore | 2,830 | 3,589 of 3,589 | 0 | +328.7 ps | +0.0 ps | `make pnr` |
 | qh_wstore_row | sub-unit of qh_wstore (one of 2) | 12,380 | 27,532 of 27,532 | 0 | +302.2 ps | +26.5 ps | `make pnr` |
 | qh_wstore_host | sub-unit of qh_wstore | 16,442 | 30,920 of 30,920 | 0 | +242.4 ps | +24.5 ps | `make pnr` |
+| qh_wstore_stage | sub-unit of qh_wstore | 22,309 | 27,278 of 27,278 | 0 | +255.6 ps | +29.2 ps | `make pnr` |
 | qh_bf_scale | sub-unit of qh_bf | 1,355 | 1,563 of 1,563 | 0 | +345.0 ps | +16.6 ps | `make pnr` |
 | qh_mvu_norm | sub-unit of qh_mvu | 1,510 | 1,614 of 1,614 | 0 | +627.1 ps | +33.2 ps | `make pnr` |
 | qh_bf_tree | sub-unit of qh_bf | 1,947 | 2,715 of 2,715 | 0 | +509.2 ps | +31.0 ps | `make pnr` |
@@ -143,7 +144,7 @@ the plan has its report.
 | qh_dma | whole | 10,354 | 12,552 of 12,552 | 0 | +106.2 ps | +0.0 ps | `make pnr` |
 | qh_acm_rdport | sub-unit of qh_acm | 12,593 | 16,175 of 16,175 | 0 | +364.0 ps | +35.0 ps | `make pnr` |
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
-| qh_sched | whole | 12,413 | 13,707 of 13,707 | 0 | +64.9 ps | +26.1 ps | `make pnr` |
+| qh_sched | whole | 12,582 | 13,934 of 13,934 | 0 | +48.5 ps | +26.7 ps | `make pnr` |
 | qh_regs_control | sub-unit of qh_regs | 15,796 | 17,518 of 17,518 | 0 | +179.7 ps | +13.8 ps | `make pnr` |
 | qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
 | qh_wstore_bank | sub-unit of qh_wstore | 16,702 | 16,683 of 16,683 | 0 | +33.0 ps | +33.7 ps | `make pnr` |
