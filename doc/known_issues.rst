@@ -130,8 +130,10 @@ Checks not run or not in CI
        meets it with +3.5 ps in its second and +20.9 ps in its third.
        ``ingest_reduced`` meets it with
        +0.6 ps in its first attempt and +8.8 ps in its second. ``qh_wstore``
-       is laid out only as sub-units, of which every one but ``wstore_ram`` meets input hold, and
-       ``wstore_ram`` has not been routed.
+       is laid out only as sub-units, of which every one but ``wstore_ram``
+       meets input hold. ``wstore_ram`` has not been routed, and its estimate
+       after global routing misses hold by 0.2 ps from the ``stage_rows``
+       input to the write data of a quiescent macro.
    * - Register collisions not reached
      - A counter's saturation at 2^32 - 1 is out of reach of a top-level
        simulation and is reached only by the ``regs_edges`` unit testbench
