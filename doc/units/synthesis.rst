@@ -565,7 +565,7 @@ qh_dma              10,354 12,552 0        0   +106.2   +0.0    +536.4   +0.0   
 qh_acm_rdport       12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35.0         met
 qh_mvu_lane         12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched            12,582 13,934 0        0   +48.5    +36.4   +349.7   +26.7   +26.7         met
-qh_regs_control     15,796 17,518 0        0   +179.7   +5.5    +447.7   +13.8   +13.8         met
+qh_regs_control     15,997 17,629 0        0   +242.7   +4.1    +519.4   +11.4   +11.4         met
 qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
 qh_wstore_bank      16,702 16,683 0        0   +33.0    +55.5   +336.8   +33.7   +33.7         met
 qh_regs_results     20,607 20,227 0        0   +17.5    +6.8    +308.9   +12.7   +12.7         met
@@ -612,7 +612,7 @@ same netlist.
 The wait limit of memory-window reads adds a 10-bit timer and a few flags to
 ``qh_regs_control``. The sub-unit was synthesized and timed before and after
 that change by the flow steps of ``make synth-unit UNIT=regs
-PNR_DESIGN=qh_regs_control``, and its layout on the new RTL meets every
+PNR_DESIGN=qh_regs_control``, and its layout on that RTL met every
 criterion with +179.7 ps of setup slack at WC, against +164.7 ps before.
 
 ================== =================================== ===================================
@@ -638,7 +638,9 @@ cells, a worst setup slack at WC of +403.0 ps on the same port-to-port path,
 +773.5 ps on the window answer path and +12.1 ps of hold at BC. The
 ``paths`` target of the synthesis makefile gives the new endpoints at least
 +1,015.8 ps of setup slack (the ``IRQ_STATUS`` bit), and ``irq`` +1,448.5 ps.
-The sub-unit has not been laid out on this RTL.
+Its layout on this RTL, with VERSION at 1.0, meets every criterion with
++242.7 ps of setup slack at WC and +11.4 ps of hold at BC, and the table
+gives it.
 
 ``qh_ingest_reduced`` missed hold at BC by 6.9 ps in its first attempt, which
 repaired hold to zero slack, from ``u_frame.beat_data[23]`` through a hold

@@ -145,7 +145,7 @@ the plan has its report.
 | qh_acm_rdport | sub-unit of qh_acm | 12,593 | 16,175 of 16,175 | 0 | +364.0 ps | +35.0 ps | `make pnr` |
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
 | qh_sched | whole | 12,582 | 13,934 of 13,934 | 0 | +48.5 ps | +26.7 ps | `make pnr` |
-| qh_regs_control | sub-unit of qh_regs | 15,796 | 17,518 of 17,518 | 0 | +179.7 ps | +13.8 ps | `make pnr` |
+| qh_regs_control | sub-unit of qh_regs | 15,997 | 17,629 of 17,629 | 0 | +242.7 ps | +11.4 ps | `make pnr` |
 | qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
 | qh_wstore_bank | sub-unit of qh_wstore | 16,702 | 16,683 of 16,683 | 0 | +33.0 ps | +33.7 ps | `make pnr` |
 | qh_regs_results | sub-unit of qh_regs (one of 2) | 20,607 | 20,227 of 20,227 | 0 | +17.5 ps | +12.7 ps | `make pnr` |
