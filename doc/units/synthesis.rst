@@ -567,7 +567,7 @@ qh_mvu_lane         12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0  
 qh_sched            12,582 13,934 0        0   +48.5    +36.4   +349.7   +26.7   +26.7         met
 qh_regs_control     15,997 17,629 0        0   +242.7   +4.1    +519.4   +11.4   +11.4         met
 qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
-qh_wstore_bank      16,702 16,683 0        0   +33.0    +55.5   +336.8   +33.7   +33.7         met
+qh_wstore_bank      16,795 16,753 0        0   +10.2    +54.6   +307.5   +34.3   +34.3         met
 qh_regs_results     20,607 20,227 0        0   +17.5    +6.8    +308.9   +12.7   +12.7         met
 qh_bfp              23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs              25,172 26,560 0        0   +102.4   +54.0   +537.0   +10.0   +20.9         met
@@ -589,9 +589,14 @@ Weight read), with no change at the ports of ``qh_wstore``. The path keeps its
 depth but ends at the register, so it has the period less the input delay.
 The sub-unit was synthesized and timed before and after the change by the
 flow steps of ``make synth-unit UNIT=wstore PNR_DESIGN=qh_wstore_bank``, and
-its second layout, on this RTL, meets every criterion with +33.0 ps of setup
-slack at WC. The table gives that layout, whose detailed routing took 53
-minutes on one thread.
+its second layout, on this RTL, met every criterion with +33.0 ps of setup
+slack at WC. The commit decision has since gained the remap bits of the
+deciding boundary and the flag of a remap during the solve, and the layout on
+that RTL, which the table gives, meets every criterion with +10.2 ps of setup
+slack at WC. Its worst path is again a port-to-port path of the shift read,
+from the ``read_shift_slot[0]`` input through the slot select to the
+``read_shift[2]`` output, which the sub-unit's 500 ps port delays leave
+667 ps. In the full unit that path starts at a flop of ``wstore_read``.
 
 ================= ==================================== ====================================
 figure at WC      before                               after

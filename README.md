@@ -147,7 +147,7 @@ the plan has its report.
 | qh_sched | whole | 12,582 | 13,934 of 13,934 | 0 | +48.5 ps | +26.7 ps | `make pnr` |
 | qh_regs_control | sub-unit of qh_regs | 15,997 | 17,629 of 17,629 | 0 | +242.7 ps | +11.4 ps | `make pnr` |
 | qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
-| qh_wstore_bank | sub-unit of qh_wstore | 16,702 | 16,683 of 16,683 | 0 | +33.0 ps | +33.7 ps | `make pnr` |
+| qh_wstore_bank | sub-unit of qh_wstore | 16,795 | 16,753 of 16,753 | 0 | +10.2 ps | +34.3 ps | `make pnr` |
 | qh_regs_results | sub-unit of qh_regs (one of 2) | 20,607 | 20,227 of 20,227 | 0 | +17.5 ps | +12.7 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
 | qh_mgs | whole | 25,172 | 26,560 of 26,560 | 0 | +102.4 ps | +10.0 ps | `make pnr` |
