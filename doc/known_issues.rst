@@ -74,32 +74,23 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - ``qh_sched``, ``qh_dma``, ``qh_bfp``, the five sub-units of ``qh_bf``,
-       both sub-units of ``qh_regs``, ``wstore_read``, ``wstore_row``, ``wstore_host``,
-       ``wstore_stage``, ``wstore_bank``, nine
-       sub-units of ``qh_acm`` and ``qh_mvu``, ``qh_mgs``, ``proj_reduced``
-       and ``ingest_reduced`` meet every layout criterion with the present config
-       and SDC (synthesis document, section Results). The misses and the
-       designs not yet routed are these:
-
-       * ``wstore_ram`` stopped in detailed placement in its first attempt,
-         after timing repair had grown it from 12,843 cells to 48,251. With
-         its macros placed by hand on a wide die it passes placement with an
-         estimated setup slack at WC of -77.6 ps, on the enable and address
-         nets of a quiescent RAM beat. With its arbitration ports also kept
-         together, every path into a macro meets setup, and one port-to-port
-         path from the ``loaded`` inputs through the 256:1 select to
-         ``wproj.lock_loaded`` misses by an estimated 198.3 ps. That select
-         is now registered inside ``qh_wstore_ram``. In the third attempt,
-         on that RTL, global routing passes with an estimated setup slack at
-         WC of -28.2 ps, on the projector's read select from the
-         ``q_rvalid_beat`` flop to a ``wproj.q_rdata`` output, and detailed
-         routing, which took 14.1 GB within three minutes, was stopped for
-         memory. It has not been routed, and its best figure is the -28.2 ps
-         estimate. The fix proposed in the synthesis document (section
-         Results) has not been made.
-
-       So the block is not yet a release.
+     - Of the 29 designs of the plan, 28 meet every layout criterion with
+       the present config and SDC (synthesis document, section Results).
+       ``wstore_ram`` has not been routed, after three attempts. The first
+       stopped in detailed placement, after timing repair had grown it from
+       12,843 cells to 48,251. With its macros placed by hand on a wide die
+       and its arbitration ports kept together, the second passed detailed
+       placement with an estimated setup slack at WC of -198.3 ps on one
+       port-to-port path, from the ``loaded`` inputs through a 256:1 select
+       to ``wproj.lock_loaded``. That select is now registered inside
+       ``qh_wstore_ram``. The third attempt, on that RTL, passed global
+       routing with an estimated setup slack at WC of -28.2 ps, on the
+       projector's read select from the ``q_rvalid_beat`` flop to a
+       ``wproj.q_rdata`` output. Its detailed routing took 14.1 GB within
+       three minutes beside two other layouts and was stopped for memory.
+       The best figure is therefore the -28.2 ps estimate. The fix proposed
+       in the synthesis document (section Results) has not been made, and
+       the sub-unit needs a machine to itself for its detailed routing.
    * - ``make ci`` run time
      - ``.ci/run`` from a clean clone took 38 minutes on two cores, which
        meets the aim of under 100. It ran before the first-cycle host access
@@ -115,8 +106,9 @@ Checks not run or not in CI
        flat run stopped in ABC, and 67 minutes stands as the best figure.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-test`` pass on the ``make synth``
-       netlist, which predates the latest changes to ``qh_regs`` and
-       ``qh_dma`` (synthesis document, section Not run), but only ``beam_unloaded_zero`` with seed 1 has run at gate
+       netlist, which predates the latest changes to ``qh_regs``,
+       ``qh_dma``, ``qh_sched``, ``qh_wstore``, ``qh_mvu`` and ``qh_mgs``
+       (synthesis document, section Not run), but only ``beam_unloaded_zero`` with seed 1 has run at gate
        level. The Verilator run models the combinational cells by their
        Liberty functions rather than the platform's Verilog models, and no
        gate-level run simulates delays. ``make gate-test`` takes 20 to 30

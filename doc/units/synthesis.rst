@@ -1069,7 +1069,11 @@ passed:
 - ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
   RTL. The netlist of the tables above predates the wait limit of
   memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with
-  ``rst_n`` and the ring wrap by the size of its enable in ``qh_dma``.
+  ``rst_n`` and the ring wrap by the size of its enable in ``qh_dma``, and
+  the later changes: ``IRQ_STATUS.WINDOW_TIMEOUT`` and VERSION 1.0 in
+  ``qh_regs``, the remap flags of ``qh_sched``, ``qh_wstore_bank`` and
+  ``qh_mgs``, the registered ``lock_loaded`` of ``qh_wstore_ram`` and the
+  registered read addresses of the vector files in ``qh_mvu``.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
   but 1. No gate-level run has simulated delays, and the Verilator run has
   not used the platform's Verilog models of the combinational cells.

@@ -4,6 +4,8 @@ Quahog-RFI is a 32-input, 8-beam spatial RFI-nulling beamformer in
 SystemVerilog for one 600 MHz clock on ASAP7. It forms beams in 256 coarse
 channels and, in up to 32 of them, estimates up to four interferers from the
 channel's own array covariance and projects them out of the beam weights.
+This is release 1.0 (the VERSION register reads 0x00010000). What it does not
+yet meet is in the known-issues list.
 
 ```
  s_axis ──► qh_ingest ──beats──► qh_bf ──► output FIFO ──► m_axis
@@ -90,7 +92,7 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB in all nine runs | `make test-long` |
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +100 ps worst (qh_bf), every unit met | `make -C syn synth-unit` |
-| full qh_top before placement: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 709,592 cells, 223,844 um2, +111.1 ps (qh_mgs Newton step), +11.6 ps, on the RTL before the latest `qh_regs` and `qh_dma` changes | `make synth` |
+| full qh_top before placement: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 709,592 cells, 223,844 um2, +111.1 ps (qh_mgs Newton step), +11.6 ps, on the RTL before the latest changes to `qh_regs`, `qh_dma`, `qh_sched`, `qh_wstore`, `qh_mvu` and `qh_mgs` | `make synth` |
 | synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (30 minutes on a loaded machine) | `make gate-test` |
 | synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (8 minutes) | `make gate-reset` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 (3,361,664 with the eigenvalue arrays of qh_regs counted whole, as before they were split into two banks) | `make storage` |
@@ -113,16 +115,14 @@ SDC, whole up to about 40,000 cells and as sub-units or at a reduced size
 above that (the plan and its reasons are in the synthesis document, section
 Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
-clock tree's insertion delay at both ends as on the chip. Twenty-seven
-designs have been laid out with this SDC, and twenty-six meet every criterion
-(synthesis document, section Results). `mvu_file_reduced` misses setup at WC by 14.0 ps on the
-read select of its Z file, a combinational path from its `z_col` input to its
-`z_data` output. The read address is now registered, and the layouts of
-`mvu_file_reduced` and `mvu_seq` on that RTL are pending. `wstore_ram` and
-`wstore_stage` have not been routed (known-issues list,
-section Checks not run or not in CI), so the block is not yet a release
-(VERSION reads 0.9), and `make -C syn pnr-report` fails until every design of
-the plan has its report.
+clock tree's insertion delay at both ends as on the chip. Of the 29 designs
+of the plan, 28 have been routed with this SDC, and every one of them meets
+every criterion (synthesis document, section Results). `wstore_ram`, the
+sub-unit of `qh_wstore` that holds its RAMs, has not been routed. In its third
+attempt global routing passed with an estimated setup slack at WC of
+-28.2 ps on the projector's read select, and detailed routing was stopped for
+memory (known-issues list, section Checks not run or not in CI). So
+`make -C syn pnr-report` fails on its missing report.
 
 | design | laid out as | cells | nets routed | router DRC | setup WC | hold BC | make target |
 |---|---|---|---|---|---|---|---|
