@@ -437,6 +437,20 @@ void plain_stream(Harness& h, CovBench& bench) {
 }  // namespace
 
 // EXPORT_BASE rewritten while covariance records are on the bus: each record at the base it started with
+// spectra cut after channel 0 between the first window's edges, with statistics every third spectrum from
+// the fourth boundary to the fortieth
+void stats_stream(Harness& h, CovBench& bench, StatsBench& stats, uint64_t spectra) {
+  cut_spectra(bench, 1024, 1, [](uint64_t spectrum) { return spectrum < 48 || spectrum >= 1016; });
+  bench.start(SourceRate::full, spectra);
+  if (!bench.wait_boundaries(4, 20000)) fail("stream did not start");
+  h.step(300);
+  stats.write_period(3);
+  if (!bench.wait_boundaries(40, 100000)) fail("stream stalled");
+  h.step(300);
+  stats.write_period(0);
+  bench.finish(6000);
+}
+
 QH_TEST(export_base_rewrite, 1700000) {
   constexpr unsigned kClosing = 20;
   CovBench bench(h);
@@ -529,15 +543,7 @@ QH_TEST(export_base_alignment, 350000) {
   // window, and the spectra between them cut after channel 0
   bench.enable(true);
   PlacementWatch watch(h, {{&kCovariance, export_aligned}, {&kStatistics, stats_aligned}});
-  cut_spectra(bench, 1024, 1, [](uint64_t spectrum) { return spectrum < 48 || spectrum >= 1016; });
-  bench.start(SourceRate::full, 1024 + 32 + 4);
-  if (!bench.wait_boundaries(4, 20000)) fail("stream did not start");
-  h.step(300);
-  stats.write_period(3);
-  if (!bench.wait_boundaries(40, 100000)) fail("stream stalled");
-  h.step(300);
-  stats.write_period(0);
-  bench.finish(6000);
+  stats_stream(h, bench, stats, 1024 + 32 + 4);
   watch.finish_checks();
 
   const StatsCheck checked = stats.check(false);
@@ -579,15 +585,7 @@ QH_TEST(export_base_4gb_line, 400000) {
       headers.push_back({unsigned((top.m_axi_awaddr - export_base) / qh_model::kRecordStride), top.m_axi_awaddr});
   });
 
-  cut_spectra(bench, 1024, 1, [](uint64_t spectrum) { return spectrum < 48 || spectrum >= 1016; });
-  bench.start(SourceRate::full, 1024 + 3 * 32 + 4);
-  if (!bench.wait_boundaries(4, 20000)) fail("stream did not start");
-  h.step(300);
-  stats.write_period(3);
-  if (!bench.wait_boundaries(40, 100000)) fail("stream stalled");
-  h.step(300);
-  stats.write_period(0);
-  bench.finish(6000);
+  stats_stream(h, bench, stats, 1024 + 3 * 32 + 4);
   watch.finish_checks();
   header_watch.stop();
 

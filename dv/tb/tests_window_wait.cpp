@@ -119,6 +119,13 @@ LoadedChannel load_one_channel(Harness& h) {
 }
 
 // each beat of a run of cut spectra is an sos of channel 0
+// drains the output after a run of cut spectra and checks their early-sos count
+void drain_cut_run(Harness& h, Findings& findings) {
+  if (!h.drain(40000)) fail("output did not drain");
+  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
+              "CNT_FRAME_EARLY_SOS");
+}
+
 InBeat cut_beat() {
   InBeat sos;
   sos.channel = 0;
@@ -496,9 +503,7 @@ QH_TEST(window_wait_cut_spectra, 400000) {
     findings.check(done.latency() >= kWindowLatency && done.latency() <= kWindowLatency + kLongestWait[0],
                    name + " answered after " + num(done.latency()) + " cycles");
   }
-  if (!h.drain(40000)) fail("output did not drain");
-  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
-              "CNT_FRAME_EARLY_SOS");
+  drain_cut_run(h, findings);
   findings.finish(h, "window_wait_cut_spectra");
 }
 
@@ -556,11 +561,9 @@ QH_TEST(window_wait_cut_projected, 600000) {
                      " with resp " + num(unsigned(word.resp)) + " after " + num(word.latency()) + " cycles, expected " +
                      hex(expected));
   expect_read(h, findings, bank_shift_address(1, 0), nulled.shift, "bank 1 shift word of slot 0");
-  if (!h.drain(40000)) fail("output did not drain");
+  drain_cut_run(h, findings);
   findings.check(h.checker_version(0) == zero.version, "channel 0 output not on its projected weights");
   findings.check(h.checker.dropped() == 0, num(h.checker.dropped()) + " spectra dropped");
-  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
-              "CNT_FRAME_EARLY_SOS");
   findings.finish(h, "window_wait_cut_projected");
 }
 
@@ -798,9 +801,7 @@ QH_TEST(window_timeout_irq, 150000) {
   h.step(200);
   no_timeout(loaded.shift_word(), AxiResp::okay, loaded.set.shift, "shift table read after the run");
   no_timeout(loaded.weight_word(), AxiResp::okay, loaded.weight(), "quiescent read after the run");
-  if (!h.drain(40000)) fail("output did not drain");
-  expect_read(h, findings, QH_CNT_FRAME_EARLY_SOS, uint32_t(h.model.frame_errors[unsigned(FrameError::early_sos)]),
-              "CNT_FRAME_EARLY_SOS");
+  drain_cut_run(h, findings);
   findings.finish(h, "window_timeout_irq");
 }
 
