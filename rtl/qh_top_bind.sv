@@ -3,7 +3,7 @@ bind qh_top qh_top_checker u_checker (
     .rst_n              (rst_n),
     .close_valid        (close.valid),
     .close_slot         (close.info.slot),
-    .closing_short      (u_sched.closing_short),
+    .closing_set        (u_sched.u_window.closing_set),
     .outcome_valid      (sched_csr.outcome_valid),
     .outcome            (sched_csr.outcome),
     .remap              (slotmap.remap),

@@ -8,7 +8,7 @@ module qh_top_checker
     // window closes
     input logic                    close_valid,
     input slot_t                   close_slot,
-    input logic     [NumSlots-1:0] closing_short,
+    input logic     [NumSlots-1:0] closing_set,
     input logic                    outcome_valid,
     input outcome_e                outcome,
 
@@ -70,14 +70,23 @@ module qh_top_checker
     endcase
   end
 
+  // A remap after the close mark also makes the scheduler's closing window
+  // short, so the cause inside the window is kept here on its own.
+  logic [NumSlots-1:0] inside_short_q;
+  logic [NumSlots-1:0] close_clear;
+
+  assign close_clear = close_valid ? NumSlots'(1) << close_slot : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      short_q <= 1'b0;
-      seen_q  <= 1'b0;
-      last_q  <= KindSolved;
+      inside_short_q <= '0;
+      short_q        <= 1'b0;
+      seen_q         <= 1'b0;
+      last_q         <= KindSolved;
     end else begin
+      inside_short_q <= (inside_short_q & ~close_clear) | closing_set;
       if (close_valid) begin
-        short_q <= closing_short[close_slot];
+        short_q <= inside_short_q[close_slot];
       end
       if (outcome_valid) begin
         seen_q <= 1'b1;
