@@ -202,7 +202,10 @@ Weaknesses
    * - Group after an input stop inside its channel
      - A weight-load group for channel c waits while the last weight read was
        beat 0, 1 or 2 of c. If the input stops inside c's four beats, the group
-       and the ring wait until the next beat of another channel arrives.
+       and the ring wait until the input resumes and beat 3 of c or a beat of
+       another channel is read. A group started in the gap would let the rest
+       of that spectrum of c use new weights after its first beats used the
+       old ones.
    * - Export hold inside a pass
      - When a close and a start of one slot are pending together, the ACM
        waits up to 1,024 cycles for the export to read the closed rows, which
