@@ -97,12 +97,12 @@ Checks not run or not in CI
        in the synthesis document (section Results) has not been made, and
        the sub-unit needs a machine to itself for its detailed routing.
    * - ``make ci`` run time
-     - ``.ci/run`` from a clean clone took 38 minutes on two cores, which
-       meets the aim of under 100. It ran before the first-cycle host access
-       of two reset tests was moved into a shared function, after which only
-       the reset tests were run. On eight idle cores it
-       took 16 minutes, on a tree with about 20 fewer top-level runs, and has
-       not been measured again.
+     - ``.ci/run`` from a clean clone took 42 minutes on two cores, which
+       meets the aim of under 100. That run failed on the cover-point report
+       after every stage had run, and its fix touched only the top checker.
+       The run after the fix passed in 16 minutes on five cores. Neither ran
+       on an idle machine, and the eight-core figure has not been measured
+       again.
    * - ``make synth`` run time
      - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
        the units kept as modules, and 83 minutes on the present RTL on a

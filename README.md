@@ -96,11 +96,11 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (30 minutes on a loaded machine) | `make gate-test` |
 | synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (8 minutes) | `make gate-reset` |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 (3,361,664 with the eigenvalue arrays of qh_regs counted whole, as before they were split into two banks) | `make storage` |
-| line and branch coverage of the RTL | 90% | 98.6% and 96.5% | `make ci` (its coverage stage, the same runs as `make coverage`) |
+| line and branch coverage of the RTL | 90% | 98.6% and 96.6% | `make ci` (its coverage stage, the same runs as `make coverage`) |
 | cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make ci` (its coverage stage) |
 | mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make ci` (its `mutants-ci` stage, which runs all 30 rows) |
-| `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 38 minutes (38 min 19 s), 75 minutes of CPU, 188 top-level runs, with the other six cores running layout, on the RTL and tests before the last shared reset-test helper | `.ci/run` |
-| `make ci` from a clean clone with an empty HOME, eight idle cores | about 30 minutes | 16 minutes (15 min 49 s), 117 minutes of CPU, on a tree with about 20 fewer top-level runs | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 42 minutes (41 min 46 s), 81 minutes of CPU, 213 top-level runs, with layouts on the other cores. Every stage ran, and the run failed on 12 cover points that the scheduler's new remap flag had taken from the top checker, which was then corrected | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, five cores (`nproc` 5) | passes | passed in 16 minutes (15 min 56 s), 79 minutes of CPU, 213 top-level runs, with layouts on the other cores | `.ci/run` |
 
 Suppression is measured for every beam and every interferer on its own, from
 the committed bank read back over the memory window, and each figure in
