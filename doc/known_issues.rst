@@ -74,13 +74,8 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - Of the 29 designs of the plan, 27 meet every layout criterion with
+     - Of the 29 designs of the plan, 28 meet every layout criterion with
        the present config and SDC (synthesis document, section Results).
-       ``qh_mgs`` met every criterion in its third attempt, with a 15 ps hold
-       margin. Its fourth, on the present RTL with the same margin, misses
-       hold at BC by 2.0 ps from a Q-store write data flop to its macro, as
-       its first two attempts did by 1.8 and 1.6 ps. That is its best figure
-       on the present RTL.
        ``wstore_ram`` has not been routed, after three attempts. The first
        stopped in detailed placement, after timing repair had grown it from
        12,843 cells to 48,251. With its macros placed by hand on a wide die
@@ -124,7 +119,8 @@ Checks not run or not in CI
        ``qh_mgs``, ``qh_ingest``). In layout, ``qh_bfp`` meets input hold
        at BC after repair with +12.7 ps, and ``qh_mgs`` missed it by 0.2 ps
        in its first attempt (``hostrd.addr[8]`` to its Q-store macro) and
-       meets it with +3.5 ps in its second and +20.9 ps in its third.
+       meets it with +3.5 ps in its second, +20.9 ps in its third and +17.1 ps
+       in its fifth, on the present RTL.
        ``ingest_reduced`` meets it with
        +0.6 ps in its first attempt and +8.8 ps in its second. ``qh_wstore``
        is laid out only as sub-units, of which every one but ``wstore_ram``

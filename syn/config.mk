@@ -120,12 +120,12 @@ endif
 
 # A design whose hold repair met hold after global routing but missed it by
 # a few ps on the routed parasitics is repaired with a hold margin (in ps).
-# The flow repairs hold only on the global-route estimate, and in qh_mgs the
-# routed parasitics took 6.6 ps off it, so its margin is 15 ps. qh_ingest_reduced
+# The flow repairs hold only on the global-route estimate. In qh_mgs the
+# routed parasitics took up to 17 ps off it, so its margin is 25 ps. qh_ingest_reduced
 # missed by 6.9 ps with no margin, on a flop to the write data of a capture
 # macro whose clock arrives 28 ps late, so its margin is 20 ps. The other
 # designs repair to zero slack.
-HOLD_MARGIN = qh_mgs=15 qh_ingest_reduced=20
+HOLD_MARGIN = qh_mgs=25 qh_ingest_reduced=20
 HOLD_MARGIN_PS = $(patsubst $(DESIGN_NICKNAME)=%,%,$(filter $(DESIGN_NICKNAME)=%,$(HOLD_MARGIN)))
 ifneq ($(HOLD_MARGIN_PS),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_PS)

@@ -570,13 +570,13 @@ qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1  
 qh_wstore_bank      16,795 16,753 0        0   +10.2    +54.6   +307.5   +34.3   +34.3         met
 qh_regs_results     20,607 20,227 0        0   +17.5    +6.8    +308.9   +12.7   +12.7         met
 qh_bfp              23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
-qh_mgs              25,491 26,915 0        0   +139.7   +33.0   +508.7   -2.0    +15.6         missed
+qh_mgs              25,491 27,011 0        0   +140.9   +54.3   +512.0   +6.9    +17.1         met
 qh_proj_reduced     32,374 34,125 0        0   +107.3   +38.0   +530.7   +28.0   +28.0         met
 qh_ingest_reduced   26,356 27,295 0        0   +43.1    +36.4   +357.1   +3.0    +8.8          met
 qh_mvu_file_reduced 25,071 24,640 0        0   +104.4   +3.4    +635.3   +9.8    +9.8          met
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table but ``qh_mgs`` meets every layout criterion.
+Every design in the table meets every layout criterion.
 ``qh_wstore_bank`` missed setup at WC by 69.5 ps in its first attempt, on the
 projected-bank choice, a combinational path of 16 cells from the ``gen`` input
 port through the generation compare and the slot select to the
@@ -720,9 +720,12 @@ input hold and +102.4 ps of setup slack at WC. Its fourth attempt, on the
 present RTL, where a warm-start column is also marked valid only when no
 remap came during the solve, misses hold at BC by 2.0 ps on the same kind of
 path, from ``u_ctrl.u_cmd.store_wdata[82]`` to the write data of a Q-store
-macro, with +139.7 ps of setup slack at WC and +15.6 ps of input hold. The
-table gives the fourth attempt. The other designs were laid out on the
-present RTL. Every
+macro, with +139.7 ps of setup slack at WC and +15.6 ps of input hold. Its
+fifth attempt went on from the same placement with a 25 ps margin
+(``HOLD_MARGIN``) and meets every criterion, with +6.9 ps of hold slack at
+BC, +17.1 ps of input hold and +140.9 ps of setup slack at WC. Its detailed
+routing took 22 minutes on four threads with a peak of 11.6 GB. The table
+gives the fifth attempt. The other designs were laid out on the present RTL. Every
 sub-unit but ``qh_bf_out`` took 10 to 45 minutes on the shared machine,
 ``qh_mvu_lane`` 54 minutes, ``qh_regs_control`` 57 minutes, ``qh_sched`` 32
 minutes and ``qh_dma`` 33 minutes. ``qh_bfp`` took 1.7

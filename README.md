@@ -116,10 +116,8 @@ above that (the plan and its reasons are in the synthesis document, section
 Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
 clock tree's insertion delay at both ends as on the chip. Of the 29 designs
-of the plan, 28 have been routed with this SDC, and 27 meet every criterion
-(synthesis document, section Results). `qh_mgs` met every criterion in its
-third attempt and misses hold at BC by 2.0 ps in its fourth, on the present
-RTL. `wstore_ram`, the
+of the plan, 28 have been routed with this SDC, and every one of them meets
+every criterion (synthesis document, section Results). `wstore_ram`, the
 sub-unit of `qh_wstore` that holds its RAMs, has not been routed. In its third
 attempt global routing passed with an estimated setup slack at WC of
 -28.2 ps on the projector's read select, and detailed routing was stopped for
@@ -152,7 +150,7 @@ memory (known-issues list, section Checks not run or not in CI). So
 | qh_wstore_bank | sub-unit of qh_wstore | 16,795 | 16,753 of 16,753 | 0 | +10.2 ps | +34.3 ps | `make pnr` |
 | qh_regs_results | sub-unit of qh_regs (one of 2) | 20,607 | 20,227 of 20,227 | 0 | +17.5 ps | +12.7 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
-| qh_mgs | whole | 25,491 | 26,915 of 26,915 | 0 | +139.7 ps | -2.0 ps (missed) | `make pnr` |
+| qh_mgs | whole | 25,491 | 27,011 of 27,011 | 0 | +140.9 ps | +6.9 ps | `make pnr` |
 | qh_proj_reduced | qh_proj at 4 beams | 32,374 | 34,125 of 34,125 | 0 | +107.3 ps | +28.0 ps | `make pnr` |
 | qh_ingest_reduced | qh_ingest at 32 channels | 26,356 | 27,295 of 27,295 | 0 | +43.1 ps | +3.0 ps | `make pnr` |
 | qh_mvu_file_reduced | qh_mvu_file without the V file | 25,071 | 24,640 of 24,640 | 0 | +104.4 ps | +9.8 ps | `make pnr` |
