@@ -491,30 +491,30 @@ QH_TEST(regs_map, 400000) {
 // TABLE_WRITE and the GO bit of TABLE_COMMIT judge the listed fields alone.
 QH_TEST(regs_unlisted_bits_checked, 100000) {
   Findings findings;
+  // each write answered as listed, the field read back after it, and the reset value written at the end
+  auto check_field_writes = [&](uint32_t address, const std::string& name, uint32_t mask, uint32_t reset,
+                                const std::vector<std::pair<uint32_t, AxiResp>>& writes) {
+    uint32_t field = reset;
+    for (const auto& [value, resp] : writes) {
+      const AxiResp seen = h.axil.write_resp(address, value);
+      findings.check(seen == resp, name + " write of " + hex(value) + " answered resp " + num(unsigned(seen)));
+      if (resp == AxiResp::okay) field = value & mask;
+      expect_read(h, findings, address, field, name + " after a write of " + hex(value));
+    }
+    h.axil.write(address, reset);
+  };
+
   constexpr uint32_t kNintJunk = ~QH_N_INT_VALUE_MASK;
   const std::vector<std::pair<uint32_t, AxiResp>> nint_writes = {
       {kNintJunk | 2048u, AxiResp::okay}, {kNintJunk | 16384u, AxiResp::okay}, {0x8000u | 1000u, AxiResp::slverr},
       {0x8000u, AxiResp::slverr}, {0x10000u | 1056u, AxiResp::okay}, {kNintJunk | 16416u, AxiResp::slverr}};
-  uint32_t n_int = QH_N_INT_RESET;
-  for (const auto& [value, resp] : nint_writes) {
-    const AxiResp seen = h.axil.write_resp(QH_N_INT, value);
-    findings.check(seen == resp, "N_INT write of " + hex(value) + " answered resp " + num(unsigned(seen)));
-    if (resp == AxiResp::okay) n_int = value & QH_N_INT_VALUE_MASK;
-    expect_read(h, findings, QH_N_INT, n_int, "N_INT after a write of " + hex(value));
-  }
-  h.axil.write(QH_N_INT, QH_N_INT_RESET);
+  check_field_writes(QH_N_INT, "N_INT", QH_N_INT_VALUE_MASK, QH_N_INT_RESET, nint_writes);
 
   const std::vector<std::pair<uint32_t, AxiResp>> column_writes = {
       {0xfffffff9u, AxiResp::okay}, {0xfffffff8u, AxiResp::slverr}, {0x0000000cu, AxiResp::okay},
       {0x80000005u, AxiResp::slverr}, {0x00000102u, AxiResp::okay}};
-  uint32_t columns = QH_SOLVER_COLUMNS_RESET;
-  for (const auto& [value, resp] : column_writes) {
-    const AxiResp seen = h.axil.write_resp(QH_SOLVER_COLUMNS, value);
-    findings.check(seen == resp, "SOLVER_COLUMNS write of " + hex(value) + " answered resp " + num(unsigned(seen)));
-    if (resp == AxiResp::okay) columns = value & QH_SOLVER_COLUMNS_VALUE_MASK;
-    expect_read(h, findings, QH_SOLVER_COLUMNS, columns, "SOLVER_COLUMNS after a write of " + hex(value));
-  }
-  h.axil.write(QH_SOLVER_COLUMNS, QH_SOLVER_COLUMNS_RESET);
+  check_field_writes(QH_SOLVER_COLUMNS, "SOLVER_COLUMNS", QH_SOLVER_COLUMNS_VALUE_MASK, QH_SOLVER_COLUMNS_RESET,
+                     column_writes);
 
   // slot 6 with every unlisted bit of TABLE_WRITE set, then a second channel on slot 6
   constexpr uint32_t kTableJunk = ~(QH_TABLE_WRITE_CHANNEL_MASK | QH_TABLE_WRITE_SLOT_MASK | QH_TABLE_WRITE_MAP_MASK);
