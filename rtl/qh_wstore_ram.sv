@@ -55,6 +55,8 @@ module qh_wstore_ram
   localparam int unsigned ShiftWordWidth = $bits(shift_word_t);
   localparam int unsigned ProjectedRows = 2 * NumSlots * BeatsPerChannel;
   localparam int unsigned ProjectedAddrWidth = $clog2(ProjectedRows);
+  localparam int unsigned SelectGroupWidth = 64;
+  localparam int unsigned SelectGroups = RowWidth / SelectGroupWidth;
 
   typedef logic [ProjectedAddrWidth-1:0] projected_addr_t;
 
@@ -67,7 +69,9 @@ module qh_wstore_ram
   logic lock_loaded;
   logic [BeatsPerChannel-1:0] q_take;
   logic q_rvalid;
-  beat_t q_rvalid_beat;
+  logic [SelectGroups-1:0][BeatsPerChannel-1:0] q_rvalid_select;
+  logic [BeatsPerChannel-1:0][RowWidth-1:0] quiescent_bits;
+  logic [RowWidth-1:0] q_rdata_bits;
   logic p_take;
 
   // host grants
@@ -261,14 +265,34 @@ module qh_wstore_ram
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (|q_take) begin
-      q_rvalid_beat <= wproj.q_beat;
+  // the select is copied per 64 output bits, because one register fanned out
+  // to all 1,536 bits was the worst path of the layout
+  for (genvar group = 0; group < SelectGroups; group++) begin : g_read_select
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (|q_take) begin
+        for (int beat = 0; beat < BeatsPerChannel; beat++) begin
+          q_rvalid_select[group][beat] <= wproj.q_beat == beat_t'(beat);
+        end
+      end
+    end
+  end
+
+  assign quiescent_bits = quiescent_rdata;
+
+  always_comb begin
+    q_rdata_bits = '0;
+    for (int group = 0; group < SelectGroups; group++) begin
+      for (int beat = 0; beat < BeatsPerChannel; beat++) begin
+        q_rdata_bits[group*SelectGroupWidth+:SelectGroupWidth] |=
+            {SelectGroupWidth{q_rvalid_select[group][beat]}} &
+            quiescent_bits[beat][group*SelectGroupWidth+:SelectGroupWidth];
+      end
     end
   end
 
   assign wproj.q_rvalid = rst_n && q_rvalid;
-  assign wproj.q_rdata = quiescent_rdata[q_rvalid_beat];
+  assign wproj.q_rdata = weight_row_t'(q_rdata_bits);
 
   // commit outcome and status
   assign wproj.commit_done = rst_n && commit_done;
