@@ -365,6 +365,7 @@ module qh_acm_ctrl
             gen: gen_q[emit_slot],
             snap_count: snap_count_q[emit_slot],
             clip_count: clip_count_q[emit_slot],
+            blank_count: '0,
             mag_or: mag_or_q[emit_slot]
         };
       end

@@ -38,6 +38,18 @@ package qh_pkg;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned RankWidth = 3;
 
+  // pulse blanking
+  localparam int unsigned PowerWidth = 21;
+  localparam int unsigned BlankFracWidth = 15;
+  localparam int unsigned BlankMeanWidth = PowerWidth + BlankFracWidth;
+  localparam int unsigned BlankKeptWidth = 16;
+  localparam int unsigned BlankKeptMax = 1 << 15;
+  localparam int unsigned BlankThresholdWidth = 8;
+  localparam int unsigned BlankThresholdFrac = 4;
+  localparam int unsigned BlankShiftWidth = 4;
+  localparam int unsigned BlankHoldWidth = 4;
+  localparam int unsigned BlankRunWidth = 8;
+
   // external buses
   localparam int unsigned AxisInDataWidth = InputsPerBeat * 2 * SampleWidth;
   localparam int unsigned AxisInUserWidth = 1 + ChannelWidth;
@@ -74,6 +86,7 @@ package qh_pkg;
   typedef logic [SnapCountWidth-1:0] snap_count_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [PowerWidth-1:0] power_t;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] im;
@@ -128,6 +141,7 @@ package qh_pkg;
   typedef struct packed {
     logic valid;
     logic clipped;
+    logic blanked;
     logic start;
     logic close;
     gen_t gen;
@@ -141,8 +155,19 @@ package qh_pkg;
     gen_t gen;
     snap_count_t snap_count;
     snap_count_t clip_count;
+    snap_count_t blank_count;
     logic [CovWidth-1:0] mag_or;
   } close_info_t;
+
+  // blanking parameters, sampled per spectrum
+  typedef struct packed {
+    logic enable;
+    logic [BlankThresholdWidth-1:0] threshold;
+    logic [BlankShiftWidth-1:0] shift;
+    logic [BlankHoldWidth-1:0] hold;
+    logic [BlankRunWidth-1:0] run_limit;
+    power_t floor;
+  } blank_cfg_t;
 
   // solver parameters per solve
   typedef struct packed {
@@ -176,7 +201,8 @@ package qh_pkg;
     OutcomeUnmapped = 3'd1,
     OutcomeShort = 3'd2,
     OutcomeClipped = 3'd3,
-    OutcomeOverrun = 3'd4
+    OutcomeOverrun = 3'd4,
+    OutcomeBlanked = 3'd5
   } outcome_e;
 
   // row-major upper-triangle index

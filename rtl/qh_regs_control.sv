@@ -250,6 +250,7 @@ module qh_regs_control
   assign sched_csr.enable      = enable;
   assign sched_csr.n_int       = n_int;
   assign sched_csr.clip_limit  = clip_limit;
+  assign sched_csr.blank_limit = '1;
   assign sched_csr.stale_limit = stale_limit;
   assign sched_csr.solver_cfg  = solver_cfg;
 

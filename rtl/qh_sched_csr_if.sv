@@ -4,6 +4,7 @@ interface qh_sched_csr_if;
   logic enable;
   nint_t n_int;
   snap_count_t clip_limit;
+  snap_count_t blank_limit;
   logic [3:0] stale_limit;
   solver_cfg_t solver_cfg;
 
@@ -29,14 +30,14 @@ interface qh_sched_csr_if;
   logic [31:0] stats_spectrum;
 
   modport regs(
-      output enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot, stats_capture,
-      output stats_slot,
+      output enable, n_int, clip_limit, blank_limit, stale_limit, solver_cfg, status_slot,
+      output stats_capture, stats_slot,
       input outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word,
       input stats_status, stats_spectrum
   );
   modport sched(
-      input enable, n_int, clip_limit, stale_limit, solver_cfg, status_slot, stats_capture,
-      input stats_slot,
+      input enable, n_int, clip_limit, blank_limit, stale_limit, solver_cfg, status_slot,
+      input stats_capture, stats_slot,
       output outcome_valid, outcome_slot, outcome, stale, stale_slot, solver_busy, status_word,
       output stats_status, stats_spectrum
   );

@@ -25,6 +25,8 @@ rtl/qh_wstore_csr_if.sv
 rtl/qh_sched_csr_if.sv
 rtl/qh_solver_csr_if.sv
 rtl/qh_dma_csr_if.sv
+rtl/qh_blank_if.sv
+rtl/qh_blank_csr_if.sv
 rtl/qh_ram_1rw.sv
 rtl/qh_ram_1r1w.sv
 rtl/qh_fifo.sv
