@@ -373,6 +373,15 @@ zero        every sample zero
 zero_then   one all-zero window, then the 30 dB interferer
 =========== ===========================================================================
 
+Tests that need a source the generator does not offer, or several lanes on one
+stream, build their stimulus in C++ (``dv/tb/scene_bench.h``) on the same
+array, looks, quiescent weights, noise budget and quantization. A lane is one
+channel on one slot. Its sources are constant-modulus or complex Gaussian
+(noise-like), each on a range of spectra, and it can carry DME pulse pairs
+(section Pulse blanking). The lane writes the JSON description, the weight set
+and the probe file of its channel, so the reference projector below evaluates
+it like a generated scenario.
+
 The interferer at (0.02, 0.58) sits in the near sidelobes (mean -16 dB over
 the beams). With N snapshots an ideal projector leaves about 1/(N INR M SL) of
 the quiescent interferer power, so at 10 dB INR and 4,096 snapshots an
@@ -624,6 +633,15 @@ build.
      - short
    * - solver_collapse_first_column
      - one column, a window with a signal on input 0 alone and the next on input 1 alone, so that the second solve starts from a warm start orthogonal to its covariance and drops column 0: SLOT_RESULT rank 1 with kept mask 1 after 3 and then 4 iterations (tolerance 2^-8), warm-start column 0 a unit vector on input 0 and then on input 1, each projected bank equal to the quiescent set with that input cleared, ACTIVE_BANK 1 and then 0, outputs bit-exact on each set in turn, two exact records. The first window is cut from spectrum 1 to 1022. The second stays whole, because the solve on its full sums reaches a branch of ``qh_mgs_scalar`` that no shorter window reached
+     - short
+   * - solver_tolerance_max
+     - ``SOLVER_TOLERANCE`` 0xFFFF with one column on a 25 dB interferer (scene stimulus). The first iteration starts from a dropped column and cannot converge, and the second ends the loop, because a Rayleigh quotient that grows from the basis vector's moves by less than 65535/65536 of itself. ``SLOT_RESULT`` must give rank 1, two iterations and kept mask 1, the bank that the probe outputs come from is held to the reference with d = 1 (rank, invariant, look gain) and the output is bit-exact on it
+     - short
+   * - solver_collapse_max
+     - ``SOLVER_COLLAPSE`` 0xFFFF with four columns and eight iterations, a near-dependent pair (30 dB at (0.02, 0.58) and 24 dB at (0.04, 0.595)) on slot 0 and an exactly orthogonal pair (30 and 24 dB at u = 0.5 and -0.5, v = -0.06) on slot 2. Column 0 has nothing to be projected off and is always kept. Every other column is dropped, because in the first iteration its product with R leans on the dominant direction as column 0's does, and later its basis vector overlaps the dominant eigenvector by far more than 2^-8 in amplitude. Each slot must give rank 1, eight iterations and kept mask 1, with warm-start column 0 written and columns 1 to 3 not, and each bank is held to the reference with d = 1
+     - short
+   * - solver_alpha_max
+     - ``SOLVER_ALPHA`` 0xFFFF (255.996). Slot 0 takes 40 dB and then 3 dB in two windows, and slot 4 a 10 dB window. Lambda over sigma^2 is about 32x + 1 for an INR of x, so the rule gives rank 1 at 40 dB and at 10 dB (330.7 times the noise eigenvalue with seed 1) and rank 0 at 3 dB. Every rank must equal the reference's under the same alpha. The rank-0 commit must clear ``USE_PROJECTED``, leave ``ACTIVE_BANK`` at 1 and return channel 77 bit-exact to its quiescent set, with three commits applied
      - short
    * - solver_rank_threshold
      - five slots 64 spectra apart at one beat a cycle, each window carrying on the first and the last spectrum of every 32-spectrum period the sum of 32 orthogonal directions (Hadamard columns with scrambled rows) on orthogonal Walsh sequences over those 64 snapshots, and zero on its other spectra, so that R is known exactly and its four interferer eigenvalues are 225, 64, 16 and 4 times the noise eigenvalue. The solver registers are rewritten between closes: four columns with alpha 3.5 and 10 (rank 4 and 3, 8 and 10 iterations), two columns with alpha 38 (rank 2, which needs the noise eigenvalue over 30), three columns with alpha 14 and 13 iterations (rank 3, which needs it over 29), and four columns with alpha 250 and a tolerance of 2^-6 under a limit of 30 (rank 0, convergence before the limit). SLOT_RESULT rank against the rule on the exact eigenvalues, kept mask, iterations equal to the limit at tolerance 0, USE_PROJECTED and ACTIVE_BANK, each projected bank within one step of the exact projection and its bank shift against the requantization rule, warm-start column k the eigenvector of direction k, records exact, outputs bit-exact on the read-back banks. Before the first close the other spectra are cut after channel 0, and from it on every spectrum is whole to give each solve its time, about 470,000 cycles against 1.45 million with 1,024 snapshots a window. R is 1/16 of the 1,024-snapshot sum, a power of two that block floating point takes out, and every solve logs the same rank, iteration count, nearest-weight count and warm-start columns as with whole windows. The test makes the same checks and reaches the same cover points

@@ -27,3 +27,5 @@ dv/tb/tests_reg_meet.cpp
 dv/tb/tests_reset.cpp
 dv/tb/tests_ring_meet.cpp
 dv/tb/tests_window_wait.cpp
+dv/tb/scene_bench.cpp
+dv/tb/tests_solver_params.cpp
