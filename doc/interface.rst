@@ -41,12 +41,13 @@ transfer.
 
 Reset clears every register, counter and table and empties the output FIFO.
 Every channel becomes unloaded, and every slot is unmapped and on quiescent
-weights, with bank 0 active and no warm start. Anything in flight is lost. An
-AXI burst under way is abandoned without its remaining beats, so the system
-must reset the interconnect with the block. Reset leaves the weight RAMs as
-they were (quiescent sets, projected banks and bank shift words), and the
-memory windows read back those contents. No channel uses them again until its
-weights are loaded or a commit writes its slot's bank.
+weights, with bank 0 active, no warm start and its pulse detector unseeded.
+Anything in flight is lost. An AXI burst under way is abandoned without its
+remaining beats, so the system must reset the interconnect with the block.
+Reset leaves the weight RAMs as they were (quiescent sets, projected banks and
+bank shift words), and the memory windows read back those contents. No channel
+uses them again until its weights are loaded or a commit writes its slot's
+bank.
 
 Input stream
 ------------
@@ -207,13 +208,13 @@ applied or discarded. The schedule and its rules are given in the schedule unit
 document.
 
 A slot's consecutive-failure count (``SLOT_STATUS.FAIL_COUNT``) is raised by
-every close whose outcome is short, clipped or overrun, saturates at 15, and is
-cleared by an applied commit of the slot and by a remap, which wins over a
-failure that meets it. A stale event is raised once each time a failure moves
-the count onto ``STALE_LIMIT``. It sets the slot's bit in ``STALE_SLOTS`` and
-``IRQ_STATUS.STALE``, counts once in ``CNT_STALE_EVENTS``, and returns the slot
-to quiescent weights at the next boundary. With ``STALE_LIMIT`` at 15 the count
-stays at 15 after the event, and later failures raise no further event. A
+every close whose outcome is short, clipped, blanked or overrun, saturates at
+15, and is cleared by an applied commit of the slot and by a remap, which wins
+over a failure that meets it. A stale event is raised once each time a failure
+moves the count onto ``STALE_LIMIT``. It sets the slot's bit in ``STALE_SLOTS``
+and ``IRQ_STATUS.STALE``, counts once in ``CNT_STALE_EVENTS``, and returns the
+slot to quiescent weights at the next boundary. With ``STALE_LIMIT`` at 15 the
+count stays at 15 after the event, and later failures raise no further event. A
 ``STALE_LIMIT`` written at or below a slot's present count raises no event and
 no revert for that slot while it stays there, until the count has been cleared
 and has climbed to the limit again.
@@ -277,6 +278,38 @@ offset  name             access reset fields
 rank decision is given in the solver unit document, section Solver parameters.
 The five values are sampled when a solve starts, so a change affects the next
 solve.
+
+Pulse blanking
+~~~~~~~~~~~~~~
+
+======= ============= ====== ========== ====================================================
+offset  name          access reset      fields
+======= ============= ====== ========== ====================================================
+0x060   BLANK_CONTROL RW     0x010A8000 ENABLE (0), THRESHOLD (15:8): T, unsigned 4.4,
+                                        SHIFT (19:16): a, HOLD (27:24): H
+0x064   BLANK_RUN     RW     8          VALUE (7:0): L, longest blanked run
+0x068   BLANK_FLOOR   RW     0          VALUE (20:0): FLOOR, power at or below which
+                                        nothing is detected
+0x06C   BLANK_LIMIT   RW     0x7FFF     VALUE (14:0): most blanked snapshots a solved
+                                        window may hold
+======= ============= ====== ========== ====================================================
+
+The detector, the meaning of T, a, H, L and FLOOR and the false-blank rates are
+given in the specification, section Pulse blanking. Every field value is
+accepted. The reset values leave blanking disabled, with T = 8.0, a = 10,
+H = 1 and L = 8 ready for an enable. With these registers at their reset
+values the block behaves as release 1.0 did, except for the FORMAT and the
+length of the statistics record. The new counters then stay at zero, and so
+does the blanked count of the covariance export record.
+
+``BLANK_CONTROL``, ``BLANK_RUN`` and ``BLANK_FLOOR`` are sampled at every
+spectrum boundary, and each snapshot uses the values sampled at the boundary
+that started its spectrum. The cycle from which a write is seen is given in
+section Where requests meet. Every detector is unseeded by reset and at a
+boundary that samples ENABLE set where the previous boundary sampled it clear.
+A slot's detector is unseeded at the boundary where the slot is remapped.
+Blanking does not depend on ``CONTROL.ENABLE``. ``BLANK_LIMIT`` is used like
+``CLIP_LIMIT``, with the value in force when the close is judged.
 
 Slot table
 ~~~~~~~~~~
@@ -349,17 +382,21 @@ offset  name                    access reset event counted
 0x258   CNT_STALE_EVENTS        WC     0     slot reached its stale limit
 0x25C   CNT_STATS_DONE          WC     0     statistics record finished
 0x260   CNT_STATS_SKIPPED       WC     0     statistics record skipped
+0x264   CNT_BLANKED             WC     0     snapshot blanked by a detector, captured or not
+0x268   CNT_BLANK_RESEEDS       WC     0     detector re-seeded at its run limit
+0x26C   CNT_OUTCOME_BLANKED     WC     0     close outcome blanked
 ======= ======================= ====== ===== ================================================
 
-Every counter, the clip counters included, is 32 bits and saturates at
-2^32 - 1. Neither a read nor a statistics record clears a counter. A framing
-error or a clipped sample reaches its counter two cycles after the cycle in
-which its beat is accepted. A read samples the counter in the cycle after its
-address handshake, so it includes every event that reached the counter up to
-and including the handshake cycle. A clear removes every event that reached the
-counter before the cycle in which the write takes effect. An event that reaches
-it in that cycle is kept, and the counter reads 1 afterwards (or the event's
-weight, for ``CNT_SATURATIONS``).
+Every counter, the clip counters included, is 32 bits and saturates at 2^32 -
+1. Neither a read nor a statistics record clears a counter. A framing error or
+a clipped sample reaches its counter two cycles after the cycle in which its
+beat is accepted. A blanked snapshot or a re-seed reaches its counter 8 cycles
+after the cycle in which the snapshot's beat 3 is accepted. A read samples the
+counter in the cycle after its address handshake, so it includes every event
+that reached the counter up to and including the handshake cycle. A clear
+removes every event that reached the counter before the cycle in which the
+write takes effect. An event that reaches it in that cycle is kept, and the
+counter reads 1 afterwards (or the event's weight, for ``CNT_SATURATIONS``).
 
 Slot status
 ~~~~~~~~~~~
@@ -387,7 +424,8 @@ bits  field         meaning
 7     ACTIVE_BANK   the projected bank that the slot's channel reads while
                     USE_PROJECTED is set
 11:8  FAIL_COUNT    consecutive-failure count, saturating at 15
-14:12 LAST_OUTCOME  0 solved, 1 unmapped, 2 short, 3 clipped, 4 overrun
+14:12 LAST_OUTCOME  0 solved, 1 unmapped, 2 short, 3 clipped, 4 overrun,
+                    5 blanked
 15    OUTCOME_SEEN  LAST_OUTCOME holds an outcome
 23:16 GEN           slot generation, one more at each remap, modulo 256
 31:24 CHANNEL       channel in the active table, valid when MAPPED
@@ -594,7 +632,8 @@ beat   contents
 0      header: slot in 4:0, generation in 15:8, snapshot count in 30:16,
        clipped count in 46:32, record sequence number in 63:48
 1-528  entry n - 1 of the triangle, real part in 31:0, imaginary part in 63:32
-529    status: bit 0 complete, bit 1 truncated, sequence number in 63:48
+529    status: bit 0 complete, bit 1 truncated, blanked count in 30:16,
+       sequence number in 63:48
 ====== ========================================================================
 
 A slot with its export enabled is exported at every ``EXPORT_PERIOD``-th close
@@ -607,21 +646,24 @@ is due, whether its export is written or skipped. A close that meets such a
 write is the first close of the new count and is judged against the new
 period, so it is due only when that period is 0 or 1.
 
-The header's generation is the window's. The sequence number is shared by all
-slots and is used up by every record that is started on the bus, including one
-whose first address timed out. A truncated record has status bit 0 clear and
-bit 1 set, and it counts as done as well as truncated. An export that is due
-while the write side is busy is skipped and counted. If the first burst
-address is not accepted within ``AW_TIMEOUT`` cycles, the address is still
-held until it is accepted, that burst is then sent with write strobes off and
-a correct WLAST, and the export is skipped and counted with no further burst.
-An ``AW_TIMEOUT`` of 0 disables the timeout, so the record waits for its
-address. The ACM's next pass waits for the export to read the slot's rows for
-at most 1,024 cycles from the close. If the pass reaches the slot before every
-row has been read, the remaining beats go out with strobes off and the status
-beat marks the record truncated. A write response other than OKAY is counted
-in ``CNT_WRITE_ERRORS`` and raises ``WRITE_ERROR``, including the response to
-a burst sent with strobes off.
+The header's generation is the window's. The header's snapshot and clipped
+counts and the status beat's blanked count are those of the window's close
+(specification, section Covariance), so a blanked snapshot counts in the
+blanked count alone. The sequence number is shared by all slots and is used up
+by every record that is started on the bus, including one whose first address
+timed out. A truncated record has status bit 0 clear and bit 1 set, and it
+counts as done as well as truncated. An export that is due while the write side
+is busy is skipped and counted. If the first burst address is not accepted
+within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
+that burst is then sent with write strobes off and a correct WLAST, and the
+export is skipped and counted with no further burst. An ``AW_TIMEOUT`` of 0
+disables the timeout, so the record waits for its address. The ACM's next pass
+waits for the export to read the slot's rows for at most 1,024 cycles from the
+close. If the pass reaches the slot before every row has been read, the
+remaining beats go out with strobes off and the status beat marks the record
+truncated. A write response other than OKAY is counted in ``CNT_WRITE_ERRORS``
+and raises ``WRITE_ERROR``, including the response to a burst sent with strobes
+off.
 
 Statistics records
 ~~~~~~~~~~~~~~~~~~
@@ -635,31 +677,33 @@ record is written to the same place, ``STATS_BASE``, so software copies a
 record out before the next one is due.
 
 The record is captured at the boundary that makes it due, accepted on
-``s_axis`` in cycle A. The counter and clip-counter fields hold what a read
-sampling in cycle A + 1 returns, so they include every event that reached the
-counter up to and including cycle A. The ``SLOT_STATUS`` words and SPECTRUM
-hold the state in force for the spectrum that the boundary starts, which is
-what a ``SLOT_STATUS`` read sampling in cycle A + 2 returns. The slot results
-(``SLOT_RESULT`` and its five values) are copied in cycle A + 1 and are what a
-read sampling in that cycle returns, so a solve whose result arrives in cycle A
-shows in the next record. Nothing that happens while the record is being
-written changes it.
+``s_axis`` in cycle A. The counter and clip-counter fields, beats 158 and 159
+included, hold what a read sampling in cycle A + 1 returns, so they include
+every event that reached the counter up to and including cycle A. The
+``SLOT_STATUS`` words and SPECTRUM hold the state in force for the spectrum
+that the boundary starts, which is what a ``SLOT_STATUS`` read sampling in
+cycle A + 2 returns. The slot results (``SLOT_RESULT`` and its five values) are
+copied in cycle A + 1 and are what a read sampling in that cycle returns, so a
+solve whose result arrives in cycle A shows in the next record. Nothing that
+happens while the record is being written changes it.
 
-The record is 159 beats of 64 bits (1,272 bytes), written in order with the
+The record is 161 beats of 64 bits (1,288 bytes), written in order with the
 status beat last. Its 32-bit words are placed with the lower-numbered word in
 bits 31:0.
 
 ======= ===================================================================
 beat    contents
 ======= ===================================================================
-0       SEQUENCE in 15:0, FORMAT (1) in 23:16, SPECTRUM in 63:32
+0       SEQUENCE in 15:0, FORMAT (2) in 23:16, SPECTRUM in 63:32
 1-13    event counters 0x200 to 0x260 in offset order, two a beat, bits
         63:32 of beat 13 zero
 14-29   clip counters 0 to 31, two a beat
 30-157  four beats for slot s from beat 30 + 4s, which hold in turn
         ``SLOT_STATUS`` s and ``SLOT_RESULT`` s, lambda 0 and lambda 1,
         lambda 2 and lambda 3, and sigma^2 and a zero word
-158     status: bit 0 complete, SEQUENCE in 63:48
+158     ``CNT_BLANKED`` in 31:0, ``CNT_BLANK_RESEEDS`` in 63:32
+159     ``CNT_OUTCOME_BLANKED`` in 31:0, zero in 63:32
+160     status: bit 0 complete, SEQUENCE in 63:48
 ======= ===================================================================
 
 SEQUENCE is the statistics sequence number. It starts at 0 after reset and is
@@ -721,6 +765,26 @@ weight-load group and the projector lock     the group waits until the projector
                                              read, and a commit already requested still applies
 remap and commit at one boundary             the remap is applied first, so the commit is
                                              discarded and counted
+write of ``BLANK_CONTROL``, ``BLANK_RUN`` or the boundary sees the new values, and every snapshot
+``BLANK_FLOOR`` that takes effect in the     of the spectrum it starts uses them. An ENABLE set
+cycle in which a boundary's sos beat is      there, after the previous boundary saw it clear,
+accepted                                     unseeds every detector at this boundary. A write
+                                             that takes effect one cycle later is seen from the
+                                             next boundary
+remap of a slot at the boundary right after  the snapshot is taken first. Its decision, its
+beat 3 of one of its snapshots (channel 255  blanked tag in its own half and its counter event
+at one beat a cycle, or an early sos after   stand. The detector is then unseeded, so the
+the slot's channel)                          snapshot's change to the state is lost and the
+                                             slot's first snapshot after the boundary seeds the
+                                             detector
+framing restart that brings a slot's channel the second snapshot sees the state left by the
+back a few cycles after beat 3 of its        first, as at any distance. A remap of the slot at
+previous snapshot, as an early sos right     the restart's boundary unseeds the detector between
+after channel 0 does                         the two
+blanked snapshot whose tag carries a close   the old window is read out and closed with its own
+and a start of its slot together             counts. The new window then starts without a
+                                             snapshot, reads as zero and holds the blanked
+                                             snapshot in its blanked count
 ============================================ ====================================================
 
 A memory-window read that waits w cycles is answered with ``s_axil_rvalid``
