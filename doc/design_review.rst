@@ -5,7 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second reading of the
 plan and the requirements raised further cases. Cases 19 to 21 were found in
 the finished RTL, by reading it against the interface document and by
-top-level tests written from that document.
+top-level tests written from that document. Cases 22 to 26 come from the
+review of the pulse-blanking plan of release 1.1 before its design work, by a
+reviewer who had no part in that plan and read the requirements, the whole
+plan and the release 1.0 specification and interface documents.
 Each row gives the failing case as found, its severity, the fix carried into
 the design, and the test that covers it. A row whose test has not been written
 says so.
@@ -227,3 +230,76 @@ Findings on the RTL
        where a record due in the same cycle is still skipped as busy, so both
        skips of one kind can still fall in one cycle and are both reported.
      - ``export_due_after_response``
+
+Findings on the pulse-blanking plan
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A noise-like steady interferer at 40 dB INR makes P exponential, so T
+       must be about 5 to 8 to keep false blanking low. A DME burst at 30 dB
+       beside it raises P by about 10% and is never blanked. At 5% duty it
+       averages about 17 dB, outranks steady sources at 15 and 10 dB and takes
+       one of the four columns, so the 10 dB source is not nulled.
+     - Target at risk
+     - None in the detector, which sees total power. The specification gives
+       the false-blank rate against T for a noise-only channel and for a
+       dominant steady source, and the detection limit of about (T - 1) times
+       the steady total. A clipped snapshot is not made a detection, because a
+       steady source that clips would then be blanked throughout.
+     - long runs ``blank_weak_dme_beside_steady`` and ``blank_level_sweep``
+       (``make test-long``)
+   * - 23
+     - A seed at an enable, a remap or a run-limit re-seed takes the mean from
+       whatever snapshot is there. Seeded on a burst at 100 times the noise
+       level with a = 8, every burst passes for about 360 spectra, and with
+       a = 12 for most of a window, whose bursts then take a column.
+     - Target missed
+     - The averaging shift is the smaller of a and the bit length of the
+       snapshots kept since the seed, so a seed on a burst is pulled down to
+       the steady level within the counts of the specification, section False
+       blanking and detection limit.
+     - ``blank_seed_on_burst``, blank unit bench
+   * - 24
+     - At peak input the decision for channel 255 arrives after its half has
+       been handed over. Written into the current half, it lands in the new
+       capture while the handed-over half keeps its blanked bit clear. During
+       an ACM overrun the decision for the uncaptured spectrum overwrites the
+       tag of the full half that still holds the previous spectrum.
+     - Data corruption
+     - At beat 3 each snapshot latches its half and whether it is captured,
+       and its decision writes only that tag. An uncaptured snapshot writes
+       no tag.
+     - ``blank_last_channel_peak``, ``blank_across_overrun``, ingest unit
+       bench
+   * - 25
+     - A slot remapped at the boundary right after its channel's beat 3 is
+       unseeded and then seeded again by that snapshot's late write-back. A
+       framing restart brings the same slot back within a few cycles, before
+       the previous write-back, so one update is lost. A parameter changed at
+       a boundary meets a snapshot half way through.
+     - Data corruption
+     - Each snapshot carries its slot and parameters from beat 0. A remap or
+       an enable discards the in-flight write-back of the detectors it
+       unseeds, and a write-back is forwarded to a following snapshot of the
+       same slot.
+     - ``blank_remap_after_beat3``, ``blank_restart_same_slot``,
+       ``blank_param_change_boundary``, blank unit bench
+   * - 26
+     - Holding the ACM's read of a half's tags until 8 cycles after the
+       hand-over moves its first row by 8 cycles. At an input spectrum of
+       1,074 cycles with 32 slots mapped, every other spectrum then becomes an
+       ACM overrun, with blanking disabled.
+     - Target at risk
+     - The hand-over and the pass timing of release 1.0 are unchanged. The ACM
+       reads a slot's blanked bit when it issues the slot's first accumulator
+       row, never earlier than 8 cycles after the hand-over.
+     - ``blank_shortest_spectrum_32_slots``, acm unit bench
