@@ -83,8 +83,9 @@ Findings on the plan
      - Data corruption
      - The remap is applied first at a boundary, and every warm-start write
        checks the slot generation.
-     - ``solver_remap_at_commit``, ``solver_remap_in_flight``, the cases
-       ``remap_in_store`` and ``remap_at_store_write`` of the solver unit
+     - ``solver_remap_at_commit``, ``solver_remap_in_flight``,
+       ``solver_overrun_remap_store``, the cases ``remap_in_store``,
+       ``remap_at_store_write`` and ``remap_mid_store`` of the solver unit
        testbench
    * - 9
      - Projected weights can exceed the largest quiescent element and saturate

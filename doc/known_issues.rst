@@ -333,9 +333,10 @@ Weaknesses
        A word written within those bounds of the move is not judged (three
        of 32 with seed 1), so the cycle from which the store refuses writes
        is known to a few cycles only. The solver unit testbench places a
-       remap in the cycle of the store's first write. The forked runs read
-       from 2,000 cycles before SOLVE_DONE, and a store that starts earlier
-       fails the test with a message saying so.
+       remap in the cycle of the store's first write and in the cycle of its
+       first write after column 0. The forked runs read from 2,000 cycles
+       before SOLVE_DONE, and a store that starts earlier fails the test with
+       a message saying so.
    * - Ring tail moved behind the head
      - A ``RING_TAIL`` written while the ring is enabled onto an entry that
        ``RING_HEAD`` has already passed cannot be told apart from an advance,

@@ -309,11 +309,13 @@ The Q store is a ``qh_ram_1rw`` of 1024 words of 128 bits. Word
   iteration, including those below the rank threshold) and then sets the
   slot's valid bits to exactly the kept mask. A solve that keeps no column
   therefore clears them.
-* A solve whose slot generation no longer matches writes nothing and leaves
-  the valid bits alone. The generation is compared again for every word of
-  the store, and a remap during the store blocks every write from the remap's
-  own cycle on. The store's reads still run, and the solve takes the same
-  number of cycles. Words written before the remap stay in the RAM.
+* Each word of the store is written only while the slot's generation still
+  equals the job's. A solve whose slot is remapped before the store starts
+  writes no word and leaves the valid bits alone, and a remap during the store
+  blocks the write in the remap's own cycle and every later one. The store's reads still
+  run, and the solve takes the same number of cycles. The words written before
+  the remap stay in the RAM and read back through the host window, but the
+  remap has cleared the valid bits, so no later solve starts from them.
 * Once ``qh_mgs`` has started, a remap of the slot fails the compare for the
   rest of the solve, so only the generation compare at the start could be
   fooled by 256 remaps. Between the close and that start lie the ``qh_bfp``
@@ -433,14 +435,17 @@ source on one input, noise only, an all-zero matrix, d = 1 and 3, full-scale
 and small quiescent weights, clamped shifts (among them beams on one input at
 shift 15 whose projection leaves a residue of one or two bits), a warm start,
 an unloaded channel, a remap during a solve, in the warm-start load, in the
-warm-start store and in the cycle of the store's first write, a reset during a
-solve, and host reads of the warm-start store. Every column must enter the
-first matvec of a solve loaded whole into V or written by a scale. Each
-projected commit must give interferer power at least 40 dB below quiescent over
-the eight beams, look-direction gain within 0.5 dB of the reference, ||Q^H w'||
-< 2^-10 ||w|| and the reference rank. Cases with a clamped shift check the
-requantization rule only. After each remap case the slot's words read back
-through the host window must equal those read before the case.
+warm-start store, in the cycle of the store's first write and in the cycle of
+its first write after column 0, a reset during a solve, and host reads of the
+warm-start store. Every column must enter the first matvec of a solve loaded
+whole into V or written by a scale. Each projected commit must give interferer
+power at least 40 dB below quiescent over the eight beams, look-direction gain
+within 0.5 dB of the reference, ||Q^H w'|| < 2^-10 ||w|| and the reference
+rank. Cases with a clamped shift check the requantization rule only. After each
+remap case the slot's valid bits must be clear, and its words read back through
+the host window must equal those read before the case. The exception is column
+0 in the case that remaps after it, which must read back as a unit vector in
+the reference subspace.
 
 The test is built from ``dv/unit/solver/files.f`` and run by
 ``make build/unit/solver/passed``.

@@ -46,7 +46,7 @@ struct Scenario {
   int seed;
   int expect_rank;
   int remap;  // remap the slot while the solve runs: 1 after 3,000 cycles, 2 in the warm-start load, 3 in the store,
-              // 4 in the cycle of the store's first write
+              // 4 in the cycle of the store's first write, 5 in the cycle of the first write after column 0
   int reset;  // reset the block while the solve runs, then solve again at once
   int random_sources;  // this many sources at random directions and powers instead of the list
   int exact = 0;  // noise-free triangle of exact rank, built from the powers without snapshots
@@ -92,6 +92,7 @@ const std::vector<Scenario> kScenarios = {
     {"remap_in_warm_load", {kNear}, false, 2047, 8, 4, 8, 0, 6, 1, 31, 1, 2, 0, 0},
     {"remap_in_store", {kNear}, false, 2047, 8, 2, 8, 0, 20, 1, 32, 1, 3, 0, 0},
     {"remap_at_store_write", {kNear}, false, 2047, 8, 2, 8, 0, 21, 1, 33, 1, 4, 0, 0},
+    {"remap_mid_store", {kNear}, false, 2047, 8, 2, 8, 0, 22, 1, 34, 1, 5, 0, 0},
 };
 
 struct State {

@@ -357,6 +357,17 @@ module tb_qh_solver;
     end
   end
 
+  // words written to the warm-start ram
+  int store_writes;
+
+  always @(posedge clk) begin
+    if (!rst_n || matrix.valid) begin
+      store_writes <= 0;
+    end else if (u_mgs.u_qstore.ram_en && u_mgs.u_qstore.ram_we) begin
+      store_writes <= store_writes + 1;
+    end
+  end
+
   // matvec starts and lengths, to time one iteration
   longint matvec_cycles [$];
   longint matvec_length;
@@ -428,7 +439,7 @@ module tb_qh_solver;
       if (v_loads != RemapLoads || z_loads != 0 || first_matvec_seen)
         $fatal(1, "the remap does not fall inside the load of a warm-start column");
     end
-    if (tb_config(9) == 3 || tb_config(9) == 4) begin
+    if (tb_config(9) >= 3) begin
       while (store_reads == 0 && !solve_seen) @(negedge clk);
       if (store_reads == 0) $fatal(1, "no warm-start store to remap against");
     end
@@ -437,6 +448,14 @@ module tb_qh_solver;
       @(negedge clk);
       if (u_mgs.u_ctrl.state_q != qh_mgs_pkg::StStoreWrite)
         $fatal(1, "the remap does not meet the first warm-start write");
+    end
+    if (tb_config(9) == 5) begin
+      while (!solve_seen && (store_writes != GroupsPerColumn ||
+                             u_mgs.u_ctrl.state_q != qh_mgs_pkg::StStoreWrite)) begin
+        @(negedge clk);
+      end
+      if (store_writes != GroupsPerColumn || u_mgs.u_ctrl.state_q != qh_mgs_pkg::StStoreWrite)
+        $fatal(1, "the remap does not meet the first warm-start write after column 0");
     end
     if (tb_config(9) != 0) begin
       slotmap.remap[tb_config(5)] = 1'b1;
@@ -562,13 +581,34 @@ module tb_qh_solver;
       $display("  FAIL warm start did not converge early");
       failures++;
     end
+    if (tb_config(9) != 0 && solve_kept != '0) begin
+      $display("  FAIL warm-start valid bits %b after the remap", solve_kept);
+      failures++;
+    end
     if (tb_config(9) != 0) begin
+      logic [31:0] expected_words[4][NumInputs];
       read_slot(tb_config(5), new_words);
-      if (old_words != new_words && tb_config(11) != 0) begin
-        $display("  KNOWN FAILURE a solve whose slot was remapped wrote its warm start");
+      expected_words = old_words;
+
+      // column 0 was stored before the remap, so it holds the solve's column
+      if (tb_config(9) == 5) begin
+        for (int e = 0; e < NumInputs; e++) begin
+          logic [31:0] word;
+          word = new_words[0][e];
+          tb_put_q(0, e, int'($signed(word[15:0])), int'($signed(word[31:16])));
+        end
+        if (tb_check_q(1) == 0) begin
+          $display("  FAIL column 0, stored before the remap, is not a column of the solve");
+          failures++;
+        end
+        expected_words[0] = new_words[0];
+      end
+
+      if (expected_words != new_words && tb_config(11) != 0) begin
+        $display("  KNOWN FAILURE a solve wrote its warm start after the remap of its slot");
         known_failures++;
-      end else if (old_words != new_words) begin
-        $display("  FAIL a solve whose slot was remapped wrote its warm start");
+      end else if (expected_words != new_words) begin
+        $display("  FAIL a solve wrote its warm start after the remap of its slot");
         failures++;
       end else if (tb_config(11) != 0) begin
         $display("  known failure passed, update the known issues");
