@@ -765,6 +765,12 @@ weight-load group and the projector lock     the group waits until the projector
                                              read, and a commit already requested still applies
 remap and commit at one boundary             the remap is applied first, so the commit is
                                              discarded and counted
+remap of a slot during the warm-start store  every word that the store wrote before the boundary
+of its solve                                 that applies the remap keeps the solve's value, and
+                                             no word is written from that boundary on. The
+                                             window can then read a mix of the two solves'
+                                             columns, each four-element word whole, and the
+                                             slot's warm start is invalid
 write of ``BLANK_CONTROL``, ``BLANK_RUN`` or the boundary sees the new values, and every snapshot
 ``BLANK_FLOOR`` that takes effect in the     of the spectrum it starts uses them. An ENABLE set
 cycle in which a boundary's sos beat is      there, after the previous boundary saw it clear,
