@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <fstream>
 #include <random>
+#include <set>
 
 #include "qh_regs.h"
 
@@ -89,25 +90,23 @@ Lane::Lane(const std::string& stem, const LaneSpec& spec, uint64_t spectra, uint
     }
   }
 
-  // pulse pairs at Poisson times, with the burst fraction of each spectrum recorded
+  // pulse pairs; two pulses that overlap one spectrum fill it once
+  std::set<uint64_t> generated;
   for (const PulsePairs& pulses : spec.pulses) {
     const Steering a = steering(pulses.u, pulses.v);
     const double amplitude = std::sqrt(power_of(pulses.inr_db) * noise_power_);
     const double start = double(pulses.first) * kSpectrumUs;
     const double stop = double(std::min<uint64_t>(pulses.last, spectra - 1) + 1) * kSpectrumUs;
     std::exponential_distribution<double> gap(pulses.pairs_per_second * 1e-6);
-    for (double t = start + gap(rng); t < stop; t += gap(rng)) {
-      for (double onset : {t, t + pulses.spacing_us}) {
-        const double end = onset + pulses.pulse_us;
-        for (uint64_t n = uint64_t(onset / kSpectrumUs); double(n) * kSpectrumUs < end && n < spectra; ++n) {
-          const double overlap =
-              (std::min(end, double(n + 1) * kSpectrumUs) - std::max(onset, double(n) * kSpectrumUs)) / kSpectrumUs;
-          if (overlap <= 0) continue;
-          const std::complex<double> s = std::polar(amplitude * overlap, 2 * M_PI * unit(rng));
-          for (unsigned i = 0; i < kInputs; ++i) field[n][i] += s * a[i];
-          bursts_[n] = std::max(bursts_[n], overlap);
-        }
-      }
+    std::set<uint64_t> filled;
+    for (double t = start + gap(rng); t < stop; t += gap(rng))
+      for (double onset : {t, t + pulses.spacing_us})
+        for (uint64_t n = uint64_t(onset / kSpectrumUs); double(n) * kSpectrumUs < onset + pulses.pulse_us; ++n)
+          if (n < spectra && n <= pulses.last) filled.insert(n);
+    for (uint64_t n : filled) {
+      const std::complex<double> s = std::polar(amplitude, 2 * M_PI * unit(rng));
+      for (unsigned i = 0; i < kInputs; ++i) field[n][i] += s * a[i];
+      generated.insert(n);
     }
   }
 
@@ -126,10 +125,15 @@ Lane::Lane(const std::string& stem, const LaneSpec& spec, uint64_t spectra, uint
   probe_.resize(kProbeSpectra);
   for (Vector& x : probe_)
     for (Complex& sample : x) sample = {probe_part(rng), probe_part(rng)};
+
+  for (uint64_t n : generated) bursts_.insert(n + spec_.origin < probe_first_ ? n + spec_.origin : n + spec_.origin - spectra);
 }
 
 Vector Lane::at(uint64_t spectrum) const {
-  if (spectrum < probe_first_) return spectrum < samples_.size() ? samples_[spectrum] : Vector{};
+  if (spectrum < probe_first_) {
+    const uint64_t n = spectrum >= spec_.origin ? spectrum - spec_.origin : spectrum + samples_.size() - spec_.origin;
+    return samples_[n];
+  }
   if (spectrum < probe_first_ + kProbeSpectra) return probe_[spectrum - probe_first_];
   return Vector{};
 }
@@ -206,12 +210,32 @@ SceneRun::Slotted& SceneRun::add(unsigned channel, unsigned slot, const LaneSpec
   seeded.seed = spec.seed * 1000 + h.seed();
   lane.lane = std::make_unique<Lane>(h.options().test + "_" + num(h.seed()) + "_" + name, seeded, probe_first_,
                                      probe_first_);
+  place(std::move(lane), name);
+  return lanes_.back();
+}
+
+SceneRun::Slotted& SceneRun::add_copy(unsigned channel, unsigned slot, const Slotted& from, uint64_t origin,
+                                      const std::string& name) {
+  Slotted lane;
+  lane.channel = channel;
+  lane.slot = slot;
+  LaneSpec spec = from.lane->without_pulses();
+  spec.origin = origin;
+  lane.lane = std::make_unique<Lane>(h.options().test + "_" + num(h.seed()) + "_" + name, spec, probe_first_,
+                                     probe_first_);
+  place(std::move(lane), name);
+  return lanes_.back();
+}
+
+void SceneRun::place(Slotted lane, const std::string& name) {
+  for (const Slotted& other : lanes_)
+    if (other.channel == lane.channel || other.slot == lane.slot) fail("lane " + name + " shares a channel or slot");
   lane.quiescent = conventional_weights();
   lane.lane->write_files(lane.quiescent);
-  if (lane.lane->clipped_parts())
-    h.log("lane " + name + ": " + num(lane.lane->clipped_parts()) + " sample parts clipped");
+  h.log("lane " + name + " on channel " + num(lane.channel) + ", slot " + num(lane.slot) + ": noise power " +
+        fixed(lane.lane->noise_power(), 3) + ", " + num(lane.lane->bursts().size()) + " burst spectra, " +
+        num(lane.lane->clipped_parts()) + " sample parts clipped");
   lanes_.push_back(std::move(lane));
-  return lanes_.back();
 }
 
 const SceneRun::Slotted& SceneRun::lane(unsigned slot) const {
@@ -238,11 +262,11 @@ void SceneRun::configure(unsigned nint, bool enable) {
   if (enable) bench.enable(true);
 }
 
-void SceneRun::start(uint64_t hold_from, SourceRate rate) {
+void SceneRun::start(uint64_t hold_from, SourceRate rate, bool poll_overruns) {
   bench.on_boundary = [this, hold_from](uint64_t boundary) {
     if (boundary == hold_from) h.sink.check = false;
   };
-  bench.start(rate, end());
+  bench.start(rate, end(), poll_overruns);
 }
 
 uint32_t SceneRun::wait_solve(unsigned slot, uint32_t solves, uint64_t max_cycles) {
@@ -279,6 +303,17 @@ bool SceneRun::probes_on(unsigned slot, const WeightSet& set) const {
       if (seen.beats[lane.channel * kOutBeatsPerChannel + m] != want[m]) return false;
   }
   return true;
+}
+
+std::optional<uint64_t> SceneRun::first_new_spectrum(unsigned slot) const {
+  const Slotted& lane = this->lane(slot);
+  const uint64_t first_held = h.checker.matched() + h.checker.aborted() + h.checker.dropped();
+  for (size_t n = 0; n < h.sink.delivered.size(); ++n) {
+    const auto want = channel_output(lane.quiescent, lane.lane->at(first_held + n));
+    for (unsigned m = 0; m < kOutBeatsPerChannel; ++m)
+      if (h.sink.delivered[n].beats[lane.channel * kOutBeatsPerChannel + m] != want[m]) return first_held + n;
+  }
+  return std::nullopt;
 }
 
 std::optional<WeightSet> SceneRun::probe_bank(unsigned slot) {

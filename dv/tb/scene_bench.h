@@ -3,10 +3,12 @@
 #include <array>
 #include <complex>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
 #include <optional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -21,7 +23,7 @@ Steering steering(double u, double v);
 // conventional beams at the scenario looks, magnitude 2047, with the shift of the rms rule
 WeightSet conventional_weights();
 
-// a source on all of spectra [first, last]
+// a source on generated spectra first to last
 struct SteadySource {
   double u = 0, v = 0;
   double inr_db = 0;         // per element, against the lane's noise power
@@ -29,8 +31,8 @@ struct SteadySource {
   uint64_t first = 0, last = kNever;
 };
 
-// DME-like pulse pairs at random times. A pulse adds, in every spectrum it overlaps, the burst
-// amplitude times the fraction of the 2.56 us spectrum it covers, at a random phase.
+// DME pulse pairs at Poisson times. A pulse fills every spectrum it overlaps at the burst power, with a
+// random phase in each, as the specification describes a burst.
 struct PulsePairs {
   double u = 0, v = 0;
   double inr_db = 40;
@@ -44,7 +46,10 @@ struct LaneSpec {
   std::vector<SteadySource> steady;
   std::vector<PulsePairs> pulses;
   double noise_power = 0;   // per element, quantization included; 0 takes it from the amplitude budget
-  uint64_t seed = 1;   // times 1000, plus the test seed
+  uint64_t seed = 1;        // times 1000, plus the test seed
+  // Spectrum n carries generated spectrum n - origin. The spectra before the origin take the end of the
+  // generated run, so that a lane delayed by a few periods sees the same window as the lane it copies.
+  uint64_t origin = 0;
 };
 
 // one channel's input: the generated spectra, then the probe spectra, then zeros
@@ -57,8 +62,8 @@ class Lane {
   double noise_power() const { return noise_power_; }
   uint64_t probe_first() const { return probe_first_; }
   const std::string& stem() const { return stem_; }
-  // spectra with pulse energy, and the fraction of full burst amplitude in each
-  const std::map<uint64_t, double>& bursts() const { return bursts_; }
+  // spectra of the stream that carry a burst
+  const std::set<uint64_t>& bursts() const { return bursts_; }
   uint64_t clipped_parts() const { return clipped_; }
   // the same samples without the pulses, for a comparison run
   LaneSpec without_pulses() const;
@@ -74,7 +79,7 @@ class Lane {
   uint64_t probe_first_ = 0;
   std::vector<Vector> samples_;
   std::vector<Vector> probe_;
-  std::map<uint64_t, double> bursts_;
+  std::set<uint64_t> bursts_;
   uint64_t clipped_ = 0;
 };
 
@@ -99,12 +104,14 @@ class SceneRun {
     WeightSet quiescent;
   };
   Slotted& add(unsigned channel, unsigned slot, const LaneSpec& spec, const std::string& name);
+  // the samples of another lane without its pulses, delayed by origin spectra
+  Slotted& add_copy(unsigned channel, unsigned slot, const Slotted& from, uint64_t origin, const std::string& name);
   const Slotted& lane(unsigned slot) const;
 
   void load_weights();
   // the solver registers come first, from the test
   void configure(unsigned nint = 1024, bool enable = true);
-  void start(uint64_t hold_from, SourceRate rate = SourceRate::full);
+  void start(uint64_t hold_from, SourceRate rate = SourceRate::full, bool poll_overruns = false);
   uint64_t probe_first() const { return probe_first_; }
   uint64_t end() const { return probe_first_ + Lane::kProbeSpectra + 2; }
 
@@ -119,6 +126,8 @@ class SceneRun {
   std::optional<WeightSet> probe_bank(unsigned slot);
   // true when every probe output of the slot's channel comes from the set
   bool probes_on(unsigned slot, const WeightSet& set) const;
+  // the first held spectrum whose output of the slot's channel is not on its quiescent set
+  std::optional<uint64_t> first_new_spectrum(unsigned slot) const;
   // new weight sets of the channels from their windows on, then the held spectra checked
   void add_version(unsigned slot, const WeightSet& set, uint64_t from) { versions_.push_back({slot, set, from}); }
   void check_held_outputs();
@@ -137,7 +146,9 @@ class SceneRun {
 
  private:
   uint64_t probe_first_;
-  std::vector<Slotted> lanes_;
+  void place(Slotted lane, const std::string& name);
+
+  std::deque<Slotted> lanes_;
   struct Version {
     unsigned slot;
     WeightSet set;
