@@ -264,13 +264,13 @@ package qh_pkg;
   } vec_rsp_t;
 
   // 64-bit statistics record beats
-  localparam int unsigned StatsBeats = 159;
+  localparam int unsigned StatsBeats = 161;
   localparam int unsigned StatsBeatWidth = $clog2(StatsBeats);
   localparam int unsigned StatsCounterBeat = 1;
   localparam int unsigned StatsClipBeat = 14;
   localparam int unsigned StatsSlotBeat = 30;
   localparam int unsigned StatsSlotBeats = 4;
-  localparam int unsigned StatsFormat = 1;
+  localparam int unsigned StatsFormat = 2;
   localparam int unsigned StatsValues = MaxRank + 1;
 
   typedef logic [StatsBeatWidth-1:0] stats_beat_t;

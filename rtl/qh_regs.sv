@@ -34,6 +34,7 @@ module qh_regs
     qh_sched_csr_if.regs  sched_csr,
     qh_solver_csr_if.regs solver_csr,
     qh_dma_csr_if.regs    dma_csr,
+    qh_blank_csr_if.regs  blank_csr,
     qh_hostrd_if.regs     wstore_rd,
     qh_hostrd_if.regs     qstore_rd
 );
@@ -73,6 +74,7 @@ module qh_regs
       .sched_csr      (sched_csr),
       .solver_csr     (solver_csr),
       .dma_csr        (dma_csr),
+      .blank_csr      (blank_csr),
       .wstore_rd      (wstore_rd),
       .qstore_rd      (qstore_rd),
       .slot_result    (slot_result),

@@ -34,5 +34,17 @@ bind qh_regs_control qh_regs_checker u_checker (
     .stats_capture (stats_capture),
     .stats_busy    (dma_csr.stats_busy),
     .export_period (export_period),
-    .period_written(dma_csr.export_period_written)
+    .period_written(dma_csr.export_period_written),
+    .wen           (wen),
+    .ap_word       (ap_word),
+    .blank_cfg     (blank_csr.cfg),
+    .blank_limit   (blank_limit),
+    .blanked       (blank_csr.blanked),
+    .reseed        (blank_csr.reseed),
+    .blank_outcome (sched_csr.outcome_valid && sched_csr.outcome == OutcomeBlanked),
+    .blanked_count (counter_value[qh_regs_pkg::CntBlanked]),
+    .reseed_count  (counter_value[qh_regs_pkg::CntBlankReseeds]),
+    .outcome_count (counter_value[qh_regs_pkg::CntOutcomeBlanked]),
+    .stats_rd_beat (dma_csr.stats_rd_beat),
+    .stats_rd_data (dma_csr.stats_rd_data)
 );

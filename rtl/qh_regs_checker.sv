@@ -41,7 +41,20 @@ module qh_regs_checker
     input logic        stats_busy,
 
     input logic [7:0] export_period,
-    input logic       period_written
+    input logic       period_written,
+
+    input logic                           wen,
+    input reg_word_t                      ap_word,
+    input blank_cfg_t                     blank_cfg,
+    input snap_count_t                    blank_limit,
+    input logic                           blanked,
+    input logic                           reseed,
+    input logic                           blank_outcome,
+    input logic        [  CountWidth-1:0] blanked_count,
+    input logic        [  CountWidth-1:0] reseed_count,
+    input logic        [  CountWidth-1:0] outcome_count,
+    input stats_beat_t                    stats_rd_beat,
+    input logic        [AxiDataWidth-1:0] stats_rd_data
 );
 
   localparam int unsigned OpenWidth = 3;
@@ -268,5 +281,152 @@ module qh_regs_checker
   ) |-> irq == |$past(
       irq_status & irq_enable
   ));
+
+  // blanking registers: reset values, and a change only by a write of their own word
+  blank_cfg_t blank_cfg_reset;
+
+  always_comb begin
+    blank_cfg_reset           = '0;
+    blank_cfg_reset.enable    = BlankControlReset.enable;
+    blank_cfg_reset.threshold = BlankControlReset.threshold;
+    blank_cfg_reset.shift     = BlankControlReset.shift;
+    blank_cfg_reset.hold      = BlankControlReset.hold;
+    blank_cfg_reset.run_limit = BlankRunWidth'(BlankRunReset);
+  end
+
+  blank_reset :
+  assert property (@(posedge clk) rst_n && $past(
+      !rst_n
+  ) |-> blank_cfg == blank_cfg_reset && blank_limit == SnapCountWidth'(BlankLimitReset));
+
+  blank_control_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && {blank_cfg.enable, blank_cfg.threshold, blank_cfg.shift, blank_cfg.hold} != $past(
+      {blank_cfg.enable, blank_cfg.threshold, blank_cfg.shift, blank_cfg.hold}
+  ) |-> $past(
+      wen && ap_word == WordBlankControl
+  ));
+
+  blank_run_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && blank_cfg.run_limit != $past(
+      blank_cfg.run_limit
+  ) |-> $past(
+      wen && ap_word == WordBlankRun
+  ));
+
+  blank_floor_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && blank_cfg.floor != $past(
+      blank_cfg.floor
+  ) |-> $past(
+      wen && ap_word == WordBlankFloor
+  ));
+
+  blank_limit_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && blank_limit != $past(
+      blank_limit
+  ) |-> $past(
+      wen && ap_word == WordBlankLimit
+  ));
+
+  c_regs_blank_control_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wen && ap_word == WordBlankControl);
+  c_regs_blank_run_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wen && ap_word == WordBlankRun);
+  c_regs_blank_floor_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wen && ap_word == WordBlankFloor);
+  c_regs_blank_limit_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wen && ap_word == WordBlankLimit);
+
+  // blanking counters, each pulse counted in the cycle after it
+  localparam logic [CountWidth-1:0] CountMax = '1;
+
+  logic                                     counts_valid;
+  logic [BlankCounters-1:0]                 blank_pulse;
+  logic [BlankCounters-1:0]                 blank_event_q;
+  logic [BlankCounters-1:0]                 blank_counted_q;
+  logic [BlankCounters-1:0]                 blank_clear;
+  logic [BlankCounters-1:0]                 blank_clear_q;
+  logic [BlankCounters-1:0][CountWidth-1:0] blank_counts;
+  logic [BlankCounters-1:0][CountWidth-1:0] blank_counts_q;
+
+  assign blank_pulse  = {blank_outcome, reseed, blanked};
+  assign blank_counts = {outcome_count, reseed_count, blanked_count};
+
+  for (genvar i = 0; i < BlankCounters; i++) begin : g_blank_clear
+    assign blank_clear[i] = wen && ap_word == {GroupCounter, 5'(StatsFirstCounters + i)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counts_valid    <= 1'b0;
+      blank_event_q   <= '0;
+      blank_counted_q <= '0;
+    end else begin
+      counts_valid    <= 1'b1;
+      blank_event_q   <= blank_pulse;
+      blank_counted_q <= blank_event_q;
+    end
+    blank_clear_q  <= blank_clear;
+    blank_counts_q <= blank_counts;
+  end
+
+  for (genvar i = 0; i < BlankCounters; i++) begin : g_blank_count
+    blank_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) counts_valid |-> blank_counts[i] == (
+        blank_clear_q[i] ? CountWidth'(blank_counted_q[i]) :
+        blank_counts_q[i] == CountMax ? CountMax :
+        blank_counts_q[i] + CountWidth'(blank_counted_q[i])));
+  end
+
+  c_regs_blank_blanked_count :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_event_q[0]);
+  c_regs_blank_reseed_count :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_event_q[1]);
+  c_regs_blank_outcome_count :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_event_q[2]);
+  c_regs_blank_clear_on_event :
+  cover property (@(posedge clk) disable iff (!rst_n) (blank_clear & blank_event_q) != '0);
+
+  // the record's blanking beats read the counters of its capture cycle
+  localparam int unsigned RecordBlankBeat = StatsBeats - 3;
+
+  logic [BlankCounters-1:0][CountWidth-1:0] blank_copy;
+  logic                                     copy_valid;
+  logic                                     blank_beat_q1;
+  logic                                     blank_beat_q2;
+  logic                                     second_beat_q1;
+  logic [ AxiDataWidth-1:0]                 blank_beat_data;
+
+  always_ff @(posedge clk) begin
+    if (stats_capture) blank_copy <= blank_counts;
+    second_beat_q1  <= stats_rd_beat == stats_beat_t'(RecordBlankBeat + 1);
+    blank_beat_data <= second_beat_q1 ? {32'd0, blank_copy[2]} : {blank_copy[1], blank_copy[0]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_valid    <= 1'b0;
+      blank_beat_q1 <= 1'b0;
+      blank_beat_q2 <= 1'b0;
+    end else begin
+      if (stats_capture) copy_valid <= 1'b1;
+      blank_beat_q1 <= stats_rd_beat == stats_beat_t'(RecordBlankBeat) ||
+          stats_rd_beat == stats_beat_t'(RecordBlankBeat + 1);
+      blank_beat_q2 <= blank_beat_q1 && copy_valid;
+    end
+  end
+
+  blank_record_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) blank_beat_q2 |-> stats_rd_data == blank_beat_data);
+
+  c_regs_blank_record_nonzero :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_beat_q2 && stats_rd_data != '0);
 
 endmodule

@@ -34,6 +34,7 @@ module qh_regs_control
     qh_sched_csr_if.regs  sched_csr,
     qh_solver_csr_if.regs solver_csr,
     qh_dma_csr_if.regs    dma_csr,
+    qh_blank_csr_if.regs  blank_csr,
     qh_hostrd_if.regs     wstore_rd,
     qh_hostrd_if.regs     qstore_rd,
 
@@ -83,6 +84,7 @@ module qh_regs_control
           WordIrqStatus, WordIrqEnable, WordStaleSlots: return 1'b1;
           WordSolverColumns, WordSolverMaxIter, WordSolverTolerance: return 1'b1;
           WordSolverCollapse, WordSolverAlpha: return 1'b1;
+          WordBlankControl, WordBlankRun, WordBlankFloor, WordBlankLimit: return 1'b1;
           WordTableWrite, WordTableCommit, WordTableStatus, WordTableReadSelect: return 1'b1;
           WordRingBaseLo, WordRingBaseHi, WordRingSize, WordRingTail, WordRingControl: return 1'b1;
           WordExportBaseLo, WordExportBaseHi, WordExportEnable, WordExportPeriod: return 1'b1;
@@ -247,10 +249,28 @@ module qh_regs_control
     end
   end
 
+  // pulse blanking
+  snap_count_t        blank_limit;
+  logic               blank_rd_hit;
+  logic        [31:0] blank_rd_data;
+
+  qh_regs_blank u_blank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wen    (wen),
+      .ap_word(ap_word),
+      .ap_data(ap_data),
+      .rd_word(rd_addr[11:2]),
+      .rd_hit (blank_rd_hit),
+      .rd_data(blank_rd_data),
+      .cfg    (blank_csr.cfg),
+      .limit  (blank_limit)
+  );
+
   assign sched_csr.enable      = enable;
   assign sched_csr.n_int       = n_int;
   assign sched_csr.clip_limit  = clip_limit;
-  assign sched_csr.blank_limit = '1;
+  assign sched_csr.blank_limit = blank_limit;
   assign sched_csr.stale_limit = stale_limit;
   assign sched_csr.solver_cfg  = solver_cfg;
 
@@ -461,6 +481,8 @@ module qh_regs_control
       .stats_done      (dma_csr.stats_done),
       .stats_skipped   (dma_csr.stats_skipped),
       .window_timeout  (window_timeout),
+      .blanked         (blank_csr.blanked),
+      .reseed          (blank_csr.reseed),
       .wen             (wen),
       .ap_word         (ap_word),
       .ap_data         (ap_data),
@@ -580,7 +602,10 @@ module qh_regs_control
           WordStatsBaseLo: local_data = {stats_base_lo, 12'h000};
           WordStatsBaseHi: local_data = 32'(stats_base_hi);
           WordStatsPeriod: local_data = 32'(stats_period);
-          default: local_hit = 1'b0;
+          default: begin
+            local_hit  = blank_rd_hit;
+            local_data = blank_rd_data;
+          end
         endcase
       end
     endcase

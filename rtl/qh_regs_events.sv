@@ -29,6 +29,8 @@ module qh_regs_events
     input logic             stats_done,
     input logic             stats_skipped,
     input logic             window_timeout,
+    input logic             blanked,
+    input logic             reseed,
 
     // register writes
     input logic             wen,
@@ -72,6 +74,8 @@ module qh_regs_events
   logic             stats_done_q;
   logic             stats_skipped_q;
   logic             window_timeout_q;
+  logic             blanked_q;
+  logic             reseed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +99,8 @@ module qh_regs_events
       stats_done_q       <= 1'b0;
       stats_skipped_q    <= 1'b0;
       window_timeout_q   <= 1'b0;
+      blanked_q          <= 1'b0;
+      reseed_q           <= 1'b0;
     end else begin
       frame_err_q        <= frame_err;
       acm_overrun_q      <= acm_overrun;
@@ -116,6 +122,8 @@ module qh_regs_events
       stats_done_q       <= stats_done;
       stats_skipped_q    <= stats_skipped;
       window_timeout_q   <= window_timeout;
+      blanked_q          <= blanked;
+      reseed_q           <= reseed;
     end
   end
 
@@ -157,6 +165,9 @@ module qh_regs_events
     counter_inc[CntStaleEvents] = SatCountWidth'(stale_q);
     counter_inc[CntStatsDone] = SatCountWidth'(stats_done_q);
     counter_inc[CntStatsSkipped] = SatCountWidth'(stats_skipped_q);
+    counter_inc[CntBlanked] = SatCountWidth'(blanked_q);
+    counter_inc[CntBlankReseeds] = SatCountWidth'(reseed_q);
+    counter_inc[CntOutcomeBlanked] = SatCountWidth'(outcome_valid_q && outcome_q == OutcomeBlanked);
   end
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter
@@ -208,8 +219,10 @@ module qh_regs_events
     end
   end
 
-  // copy for the statistics record, with a zero word after the last counter
-  localparam int unsigned SnapshotWords = 2 * ((NumCounters + 1) / 2);
+  // copy for the statistics record, each group padded with a zero word to whole pairs
+  localparam int unsigned FirstWords = 2 * ((StatsFirstCounters + 1) / 2);
+  localparam int unsigned BlankWords = 2 * ((BlankCounters + 1) / 2);
+  localparam int unsigned SnapshotWords = FirstWords + BlankWords;
 
   logic [  NumCounters-1:0][CountWidth-1:0] counter_snapshot;
   logic [SnapshotWords-1:0][CountWidth-1:0] snapshot_words;
@@ -222,7 +235,10 @@ module qh_regs_events
     end
   end
 
-  assign snapshot_words = (SnapshotWords * CountWidth)'(counter_snapshot);
+  assign snapshot_words = {
+    (BlankWords * CountWidth)'(counter_snapshot[NumCounters-1:StatsFirstCounters]),
+    (FirstWords * CountWidth)'(counter_snapshot[StatsFirstCounters-1:0])
+  };
   assign stats_data = {snapshot_words[{stats_pair, 1'b1}], snapshot_words[{stats_pair, 1'b0}]};
 
 endmodule

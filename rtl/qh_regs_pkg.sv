@@ -25,6 +25,12 @@ package qh_regs_pkg;
   localparam reg_word_t WordSolverCollapse = 10'h013;
   localparam reg_word_t WordSolverAlpha = 10'h014;
 
+  // pulse blanking
+  localparam reg_word_t WordBlankControl = 10'h018;
+  localparam reg_word_t WordBlankRun = 10'h019;
+  localparam reg_word_t WordBlankFloor = 10'h01a;
+  localparam reg_word_t WordBlankLimit = 10'h01b;
+
   // slot table
   localparam reg_word_t WordTableWrite = 10'h020;
   localparam reg_word_t WordTableCommit = 10'h021;
@@ -69,6 +75,21 @@ package qh_regs_pkg;
   localparam int unsigned ColumnsReset = 4;
   localparam int unsigned MaxIterReset = 8;
   localparam int unsigned AwTimeoutReset = 1024;
+  localparam int unsigned BlankRunReset = 8;
+  localparam int unsigned BlankLimitReset = 32'h7fff;
+
+  // BLANK_CONTROL
+  typedef struct packed {
+    logic [3:0] reserved_high;
+    logic [qh_pkg::BlankHoldWidth-1:0] hold;
+    logic [3:0] reserved_middle;
+    logic [qh_pkg::BlankShiftWidth-1:0] shift;
+    logic [qh_pkg::BlankThresholdWidth-1:0] threshold;
+    logic [6:0] reserved_low;
+    logic enable;
+  } blank_control_t;
+
+  localparam blank_control_t BlankControlReset = 32'h010a_8000;
 
   // interrupt bits
   typedef enum int unsigned {
@@ -108,9 +129,16 @@ package qh_regs_pkg;
     CntSolvesDone = 5'd21,
     CntStaleEvents = 5'd22,
     CntStatsDone = 5'd23,
-    CntStatsSkipped = 5'd24
+    CntStatsSkipped = 5'd24,
+    CntBlanked = 5'd25,
+    CntBlankReseeds = 5'd26,
+    CntOutcomeBlanked = 5'd27
   } counter_e;
-  localparam int unsigned NumCounters = 25;
+  localparam int unsigned NumCounters = 28;
+
+  // the statistics record keeps the blanking counters apart, after the slots
+  localparam int unsigned StatsFirstCounters = 32'(CntBlanked);
+  localparam int unsigned BlankCounters = NumCounters - StatsFirstCounters;
 
   // last solve of a slot
   typedef struct packed {

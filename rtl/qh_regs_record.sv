@@ -66,6 +66,8 @@ module qh_regs_record
 
   // decode, then read the captured copies
   localparam int unsigned SlotSpan = NumSlots * StatsSlotBeats;
+  localparam int unsigned FirstCounterPairs = StatsClipBeat - StatsCounterBeat;
+  localparam int unsigned BlankCounterBeat = StatsSlotBeat + SlotSpan;
 
   section_e section;
   logic [SlotWidth+1:0] offset;
@@ -80,9 +82,12 @@ module qh_regs_record
     end else if (rd_beat < stats_beat_t'(StatsSlotBeat)) begin
       section = SectionClips;
       offset  = (SlotWidth + 2)'(rd_beat - stats_beat_t'(StatsClipBeat));
-    end else if (rd_beat < stats_beat_t'(StatsSlotBeat + SlotSpan)) begin
+    end else if (rd_beat < stats_beat_t'(BlankCounterBeat)) begin
       section = SectionSlots;
       offset  = (SlotWidth + 2)'(rd_beat - stats_beat_t'(StatsSlotBeat));
+    end else if (rd_beat < stats_beat_t'(StatsBeats - 1)) begin
+      section = SectionCounters;
+      offset  = (SlotWidth + 2)'(rd_beat - stats_beat_t'(BlankCounterBeat - FirstCounterPairs));
     end else begin
       section = SectionStatus;
     end

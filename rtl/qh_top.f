@@ -90,6 +90,7 @@ rtl/qh_regs_axil.sv
 rtl/qh_regs_events.sv
 rtl/qh_regs_results.sv
 rtl/qh_regs_record.sv
+rtl/qh_regs_blank.sv
 rtl/qh_regs_control.sv
 rtl/qh_regs.sv
 rtl/qh_top.sv

@@ -75,6 +75,8 @@ module tb_qh_regs_edges;
   logic                          stats_done;
   logic                          stats_skipped;
   logic                          window_timeout;
+  logic                          blanked;
+  logic                          reseed;
   logic                          wen;
   reg_word_t                     ap_word;
   logic       [            31:0] ap_data;
@@ -114,6 +116,8 @@ module tb_qh_regs_edges;
       .stats_done      (stats_done),
       .stats_skipped   (stats_skipped),
       .window_timeout  (window_timeout),
+      .blanked         (blanked),
+      .reseed          (reseed),
       .wen             (wen),
       .ap_word         (ap_word),
       .ap_data         (ap_data),
@@ -273,6 +277,16 @@ module tb_qh_regs_edges;
   end
 
   // event counter and interrupt model, every event registered once on arrival
+  // The record holds counters 0x200 to 0x260 in pairs 0 to 12 and the blanking counters
+  // (0x264 to 0x26C) in pairs 13 and 14, each group ending in a zero word.
+  localparam int FirstBlankCounter = 25;
+  localparam int RecordPairs = 15;
+
+  function automatic logic [2*CountWidth-1:0] blank_pair(int pair,
+                                                         logic [CountWidth-1:0] copy[NumCounters]);
+    return pair == 13 ? {copy[26], copy[25]} : {32'd0, copy[27]};
+  endfunction
+
 
   logic [CountWidth-1:0] m_count[NumCounters];
   logic [CountWidth-1:0] m_count_copy[NumCounters];
@@ -287,6 +301,9 @@ module tb_qh_regs_edges;
   logic m_ring_error;
   int count_saturated_events;
   int count_clears_on_event;
+  int blank_saturated_events[3];
+  int blank_clears_on_event[3];
+  int blank_record_pairs;
   int irq_clears_on_event;
   int stale_clears_on_event;
 
@@ -314,6 +331,9 @@ module tb_qh_regs_edges;
     weight[22] = int'(stale);
     weight[23] = int'(stats_done);
     weight[24] = int'(stats_skipped);
+    weight[25] = int'(blanked);
+    weight[26] = int'(reseed);
+    weight[27] = int'(outcome_valid && outcome == OutcomeBlanked);
     irq_events = {window_timeout, solve_done, frame_err, drop, stale, write_error, ring_error};
   endfunction
 
@@ -339,10 +359,14 @@ module tb_qh_regs_edges;
       end
       for (int i = 0; i < NumCounters; i++) begin
         clear = wen && ap_word == {GroupCounter, 5'(i)};
-        if (clear && prev_weight[i] != 0) count_clears_on_event++;
+        if (clear && prev_weight[i] != 0) begin
+          count_clears_on_event++;
+          if (i >= FirstBlankCounter) blank_clears_on_event[i-FirstBlankCounter]++;
+        end
         sum = (clear ? 64'd0 : 64'(m_count[i])) + 64'(prev_weight[i]);
         if (sum > 64'(CountMax)) begin
           count_saturated_events++;
+          if (i >= FirstBlankCounter) blank_saturated_events[i-FirstBlankCounter]++;
           sum = 64'(CountMax);
         end
         m_count[i] = CountWidth'(sum);
@@ -519,6 +543,12 @@ module tb_qh_regs_edges;
                           m_count_copy[2*stats_pair]}) begin
         fail("event counter record pair wrong");
       end
+      if (m_count_copied && stats_pair >= 13 && int'(stats_pair) < RecordPairs) begin
+        if (stats_data !== blank_pair(int'(stats_pair), m_count_copy)) begin
+          fail($sformatf("blanking counter record pair %0d wrong", stats_pair));
+        end
+        if (stats_data != '0) blank_record_pairs++;
+      end
       if (irq_status !== m_status) fail("irq status wrong");
       if (irq_enable !== m_enable) fail("irq enable wrong");
       if (stale_slots !== m_stale) fail("stale slots wrong");
@@ -556,6 +586,7 @@ module tb_qh_regs_edges;
   qh_sched_csr_if sched_csr ();
   qh_solver_csr_if solver_csr ();
   qh_dma_csr_if dma_csr ();
+  qh_blank_csr_if blank_csr ();
   qh_hostrd_if #(.AddrWidth(WstoreHostAddrWidth)) wstore_rd ();
   qh_hostrd_if #(.AddrWidth(QstoreHostAddrWidth)) qstore_rd ();
 
@@ -588,6 +619,7 @@ module tb_qh_regs_edges;
       .sched_csr      (sched_csr),
       .solver_csr     (solver_csr),
       .dma_csr        (dma_csr),
+      .blank_csr      (blank_csr),
       .wstore_rd      (wstore_rd),
       .qstore_rd      (qstore_rd),
       .slot_result    ('0),
@@ -639,6 +671,8 @@ module tb_qh_regs_edges;
     dma_csr.stats_rd_beat = '0;
     dma_csr.stats_done = 1'b0;
     dma_csr.stats_skipped = 1'b0;
+    blank_csr.blanked = 1'b0;
+    blank_csr.reseed = 1'b0;
     foreach (window_result_data[b]) window_result_data[b] = '0;
   end
 
@@ -687,7 +721,25 @@ module tb_qh_regs_edges;
   localparam logic [AxilAddrWidth-1:0] IrqEnableAddr = 20'h00024;
   localparam logic [NumIrqs-1:0] TimeoutBit = NumIrqs'(1) << IrqWindowTimeout;
 
-  localparam logic [AxilAddrWidth-1:0] RegisterAddrs[10] = '{
+  // blanking registers and counters, and the statistics period
+  localparam logic [AxilAddrWidth-1:0] BlankAddrs[4] = '{
+      20'h00060,
+      20'h00064,
+      20'h00068,
+      20'h0006c
+  };
+  localparam logic [31:0] BlankResets[4] = '{32'h010a_8000, 32'd8, 32'd0, 32'h0000_7fff};
+  localparam logic [31:0] BlankMasks[4] = '{
+      32'h0f0f_ff01,
+      32'h0000_00ff,
+      32'h001f_ffff,
+      32'h0000_7fff
+  };
+  localparam logic [AxilAddrWidth-1:0] BlankCountAddrs[3] = '{20'h00264, 20'h00268, 20'h0026c};
+  localparam logic [AxilAddrWidth-1:0] StatsPeriodAddr = 20'h00448;
+  localparam string BlankNames[4] = '{"BLANK_CONTROL", "BLANK_RUN", "BLANK_FLOOR", "BLANK_LIMIT"};
+
+  localparam logic [AxilAddrWidth-1:0] RegisterAddrs[17] = '{
       20'h00000,
       20'h00004,
       20'h00008,
@@ -697,18 +749,130 @@ module tb_qh_regs_edges;
       20'h00200,
       20'h00204,
       20'h00ffc,
-      20'h01000
+      20'h01000,
+      BlankAddrs[0],
+      BlankAddrs[1],
+      BlankAddrs[2],
+      BlankAddrs[3],
+      BlankCountAddrs[0],
+      BlankCountAddrs[1],
+      BlankCountAddrs[2]
   };
 
   // interrupt model of the control unit, as seen by a read in the next cycle
-  logic [NumIrqs-1:0] control_status;
-  logic [NumIrqs-1:0] control_enable;
-  logic               control_irq;
+  logic [     NumIrqs-1:0] control_status;
+  logic [     NumIrqs-1:0] control_enable;
+  logic                    control_irq;
 
-  // only the interrupt registers are written here, so the others keep their reset values
+  // blanking model of the control unit, as seen by a read in the next cycle
+  logic [            31:0] control_blank                 [4];
+  logic [  CountWidth-1:0] control_counts                [3];
+  logic [             2:0] control_pulses_q;
+  logic                    control_stats_on;
+  logic [  CountWidth-1:0] control_copy                  [3];
+  logic                    control_copy_valid;
+  logic                    control_beat_valid            [2];
+  int                      control_beat_q;
+  logic [AxiDataWidth-1:0] control_beat_expected;
+  int                      control_beat_expected_at;
+  int                      control_blank_writes          [4];
+  int                      control_blank_clears_on_event;
+  int                      control_captures;
+  int                      control_blank_beats;
+
+  // the record as read here, where every other source is held at zero
+  function automatic logic [AxiDataWidth-1:0] record_beat_value(int beat);
+    if (beat == 0) return 64'h0000_0000_0002_0000;
+    if (beat == 158) return {control_copy[1], control_copy[0]};
+    if (beat == 159) return {32'd0, control_copy[2]};
+    return '0;
+  endfunction
+
+  // one cycle of the blanking model, at the falling edge after the interrupt model
+  task automatic control_blank_step();
+    logic [CountWidth:0] sum;
+    logic clear;
+    logic capture;
+
+    // live settings and counters against the model
+    if (blank_csr.cfg.enable !== control_blank[0][0] ||
+        blank_csr.cfg.threshold !== control_blank[0][15:8] ||
+        blank_csr.cfg.shift !== control_blank[0][19:16] ||
+        blank_csr.cfg.hold !== control_blank[0][27:24] ||
+        blank_csr.cfg.run_limit !== control_blank[1][7:0] ||
+        blank_csr.cfg.floor !== control_blank[2][20:0]) begin
+      fail("blanking settings differ from BLANK_CONTROL, BLANK_RUN or BLANK_FLOOR");
+    end
+    if (sched_csr.blank_limit !== control_blank[3][14:0])
+      fail("schedule limit differs from BLANK_LIMIT");
+    for (int i = 0; i < 3; i++) begin
+      if (u_control.counter_value[FirstBlankCounter+i] !== control_counts[i]) begin
+        fail($sformatf("blanking counter at %h wrong", BlankCountAddrs[i]));
+      end
+    end
+
+    // record beats two cycles after their read
+    if (control_beat_valid[1]) begin
+      if (dma_csr.stats_rd_data !== control_beat_expected) begin
+        fail($sformatf(
+             "record beat %0d read %h, expected %h",
+             control_beat_expected_at,
+             dma_csr.stats_rd_data,
+             control_beat_expected
+             ));
+      end
+      if ((control_beat_expected_at == 158 || control_beat_expected_at == 159) &&
+          control_beat_expected != '0) begin
+        control_blank_beats++;
+      end
+    end
+    control_beat_valid[1] = control_beat_valid[0] && control_copy_valid;
+    control_beat_expected = record_beat_value(control_beat_q);
+    control_beat_expected_at = control_beat_q;
+    control_beat_valid[0] = 1'b1;
+    control_beat_q = int'(dma_csr.stats_rd_beat);
+
+    // capture at every boundary once STATS_PERIOD is 1
+    capture = control_stats_on && ingest_csr.boundary;
+    if (u_control.stats_capture !== capture) fail("statistics capture not at the boundary");
+    if (capture) begin
+      control_copy = control_counts;
+      control_copy_valid = 1'b1;
+      control_captures++;
+    end
+
+    // counters: a pulse reaches its counter a cycle later, and a clear keeps what reaches it
+    for (int i = 0; i < 3; i++) begin
+      clear = cycle == control_write_effect && control_write_addr == BlankCountAddrs[i];
+      if (clear && control_pulses_q[i]) control_blank_clears_on_event++;
+      sum = (clear ? '0 : {1'b0, control_counts[i]}) + (CountWidth + 1)'(control_pulses_q[i]);
+      control_counts[i] = sum[CountWidth] ? CountMax : sum[CountWidth-1:0];
+    end
+    control_pulses_q = {
+      sched_csr.outcome_valid && sched_csr.outcome == OutcomeBlanked,
+      blank_csr.reseed,
+      blank_csr.blanked
+    };
+
+    // register writes, unlisted bits dropped
+    for (int r = 0; r < 4; r++) begin
+      if (cycle == control_write_effect && control_write_addr == BlankAddrs[r]) begin
+        control_blank[r] = control_write_data & BlankMasks[r];
+        control_blank_writes[r]++;
+      end
+    end
+  endtask
+
+  // only the interrupt and blanking registers are written here, so the others keep their reset values
   function automatic logic [31:0] register_value(logic [AxilAddrWidth-1:0] addr,
                                                  output logic error);
     error = 1'b0;
+    for (int r = 0; r < 4; r++) begin
+      if (addr == BlankAddrs[r]) return control_blank[r];
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (addr == BlankCountAddrs[i]) return control_counts[i];
+    end
     case (addr)
       20'h00000: return IdValue;
       20'h00004: return VersionValue;
@@ -793,6 +957,12 @@ module tb_qh_regs_edges;
       control_irq = 1'b0;
       control_write_effect = -1;
       control_write_due = -1;
+      control_blank = BlankResets;
+      control_counts = '{default: '0};
+      control_pulses_q = '0;
+      control_stats_on = 1'b0;
+      control_copy_valid = 1'b0;
+      control_beat_valid = '{1'b0, 1'b0};
     end else if (cycle > 2) begin
       timeout_answer = 1'b0;
       for (int k = 0; k < 2; k++) begin
@@ -937,6 +1107,7 @@ module tb_qh_regs_edges;
       if (cycle == control_write_effect && control_write_addr == IrqEnableAddr) begin
         control_enable = control_write_data[NumIrqs-1:0];
       end
+      control_blank_step();
       if ((window_awvalid && window_awready) || (window_wvalid && window_wready)) begin
         if (!(window_awvalid && window_awready && window_wvalid && window_wready)) begin
           fail("control write halves accepted apart");
@@ -1046,7 +1217,7 @@ module tb_qh_regs_edges;
       if (pick < 4) addr = random_window_addr(TargetWstore);
       else if (pick < 7) addr = random_window_addr(TargetQstore);
       else if (pick < 8) addr = 20'h90500 + 20'(4 * $urandom_range(20'hfb00 / 4 - 1));
-      else addr = RegisterAddrs[$urandom_range(9)];
+      else addr = RegisterAddrs[$urandom_range($size(RegisterAddrs)-1)];
       window_read(addr, random_delay(), $urandom_range(3) == 0 ? $urandom_range(4) : 0, latency,
                   resp, data);
       repeat ($urandom_range(3)) next_cycle();
@@ -1110,7 +1281,69 @@ module tb_qh_regs_edges;
       repeat ($urandom_range(300)) next_cycle();
       if ($urandom_range(3) == 0) control_write(IrqEnableAddr, $urandom);
       else control_write(IrqStatusAddr, $urandom_range(1) == 0 ? 32'(TimeoutBit) : $urandom);
+      if ($urandom_range(1) == 0) random_blank_write();
     end
+  endtask
+
+  // a blanking register or counter, often with every bit set or clear
+  task automatic random_blank_write();
+    int pick;
+    logic [31:0] data;
+    pick = $urandom_range(6);
+    data = $urandom;
+    if ($urandom_range(3) == 0) data = $urandom_range(1) == 0 ? '1 : '0;
+    if (pick < 4) control_write(BlankAddrs[pick], data);
+    else control_write(BlankCountAddrs[pick-4], data);
+  endtask
+
+  task automatic check_blank_reset(string when);
+    for (int r = 0; r < 4; r++)
+      expect_register(BlankAddrs[r], BlankResets[r], {BlankNames[r], when});
+    for (int i = 0; i < 3; i++) begin
+      expect_register(BlankCountAddrs[i], 0, $sformatf("counter at %h%s", BlankCountAddrs[i], when
+                      ));
+    end
+  endtask
+
+  // each register with every bit set, every bit clear and a random value
+  task automatic blank_register_writes();
+    logic [31:0] value;
+    for (int r = 0; r < 4; r++) begin
+      for (int k = 0; k < 3; k++) begin
+        value = k == 0 ? '1 : k == 1 ? '0 : $urandom;
+        control_write(BlankAddrs[r], value);
+        expect_register(BlankAddrs[r], value & BlankMasks[r], $sformatf(
+                        "%s after a write of %h", BlankNames[r], value));
+      end
+    end
+  endtask
+
+  function automatic stats_beat_t random_record_beat();
+    if ($urandom_range(2) != 0) return stats_beat_t'($urandom_range(157, 160));
+    return stats_beat_t'($urandom_range(160));
+  endfunction
+
+  // a record at every boundary from here on
+  task automatic start_records();
+    control_write(StatsPeriodAddr, 1);
+    control_stats_on = 1'b1;
+  endtask
+
+  // blanking pulses, blanked outcomes, boundaries and record beat reads on the control unit
+  task automatic drive_control_events(int stop);
+    while (cycle < stop) begin
+      blank_csr.blanked = $urandom_range(2) == 0;
+      blank_csr.reseed = $urandom_range(5) == 0;
+      sched_csr.outcome_valid = $urandom_range(7) == 0;
+      sched_csr.outcome = OutcomeBlanked;
+      ingest_csr.boundary = $urandom_range(40) == 0;
+      dma_csr.stats_rd_beat = random_record_beat();
+      next_cycle();
+    end
+    blank_csr.blanked = 1'b0;
+    blank_csr.reseed = 1'b0;
+    sched_csr.outcome_valid = 1'b0;
+    ingest_csr.boundary = 1'b0;
   endtask
 
   logic window_done;
@@ -1133,6 +1366,10 @@ module tb_qh_regs_edges;
     memory_serial = '{0, 0};
     wait (rst_n);
     wait_until(20);
+
+    // blanking registers: reset values, field masks and unlisted bits
+    check_blank_reset(" after reset");
+    blank_register_writes();
 
     // a read the memory answers after 600 cycles: SLVERR at the limit
     expect_read(20'h40010, 600, WindowWaitLimit + 6, 2'b10, "read unanswered for 600 cycles");
@@ -1221,9 +1458,11 @@ module tb_qh_regs_edges;
     wait_for_late_answers();
 
     // random reads beside random interrupt register writes, then a late answer owed across the reset
+    start_records();
     fork
       random_reads(15000);
       random_control_writes(15000);
+      drive_control_events(15000);
     join
     wait_until(17000);
     expect_read(20'h40400, 100000, WindowWaitLimit + 6, 2'b10, "read owed across reset");
@@ -1232,9 +1471,12 @@ module tb_qh_regs_edges;
     next_cycle();
     expect_read(20'h40404, 0, 6, 2'b00, "first read after reset");
     expect_register(IrqStatusAddr, 0, "IRQ_STATUS after reset");
+    check_blank_reset(" after the second reset");
+    start_records();
     fork
       random_reads(Cycles - 1000);
       random_control_writes(Cycles - 1000);
+      drive_control_events(Cycles - 1000);
     join
 
     $display(
@@ -1250,6 +1492,17 @@ module tb_qh_regs_edges;
     if (window_late_answers < 20 || window_held_forwarded < 10 || window_limit_dropped == 0 ||
         window_last_in_time == 0 || window_late_at_handshake == 0 || window_late_at_accept == 0) begin
       fail("window read coverage incomplete");
+    end
+    $display(
+        "blanking writes %0d %0d %0d %0d, counter clears on an event %0d, captures %0d, nonzero blanking beats %0d",
+        control_blank_writes[0], control_blank_writes[1], control_blank_writes[2],
+        control_blank_writes[3], control_blank_clears_on_event, control_captures,
+        control_blank_beats);
+    foreach (control_blank_writes[r]) begin
+      if (control_blank_writes[r] < 5) fail("blanking register coverage incomplete");
+    end
+    if (control_blank_clears_on_event == 0 || control_captures < 100 || control_blank_beats < 100) begin
+      fail("blanking counter coverage incomplete");
     end
     window_done = 1'b1;
   end
@@ -1273,6 +1526,12 @@ module tb_qh_regs_edges;
     m_count[19] = u_events.g_counter[19].u_counter.count;
     u_events.g_counter[24].u_counter.count = CountMax;
     m_count[24] = CountMax;
+    u_events.g_counter[25].u_counter.count = CountMax - CountWidth'($urandom_range(4));
+    m_count[25] = u_events.g_counter[25].u_counter.count;
+    u_events.g_counter[26].u_counter.count = CountMax - CountWidth'($urandom_range(4));
+    m_count[26] = u_events.g_counter[26].u_counter.count;
+    u_events.g_counter[27].u_counter.count = CountMax - CountWidth'($urandom_range(4));
+    m_count[27] = u_events.g_counter[27].u_counter.count;
   endtask
 
   task automatic drive_units();
@@ -1292,7 +1551,7 @@ module tb_qh_regs_edges;
     {acm_overrun, drop, aborted, sent, commit_applied, commit_discarded, group_done} = 7'($urandom) &
         7'($urandom);
     outcome_valid = $urandom_range(2) == 0;
-    outcome = outcome_e'($urandom_range(4));
+    outcome = outcome_e'($urandom_range(5));
     stale = $urandom_range(3) == 0;
     stale_slot = slot_t'($urandom);
     solve_done = $urandom_range(3) == 0;
@@ -1300,6 +1559,8 @@ module tb_qh_regs_edges;
     {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
      stats_skipped} = 7'($urandom) & 7'($urandom);
     window_timeout = $urandom_range(3) == 0;
+    blanked = $urandom_range(2) == 0;
+    reseed = $urandom_range(4) == 0;
 
     wen = $urandom_range(3) == 0;
     pick = $urandom_range(9);
@@ -1310,7 +1571,7 @@ module tb_qh_regs_edges;
     else ap_word = reg_word_t'($urandom);
     ap_data = $urandom | $urandom;
     stats_capture = $urandom_range(20) == 0;
-    stats_pair = 4'($urandom_range(12));
+    stats_pair = 4'($urandom_range(RecordPairs - 1));
   endtask
 
   // a valid stays high with its payload until the handshake seen at the falling edge
@@ -1368,6 +1629,8 @@ module tb_qh_regs_edges;
     {export_done, export_skipped, export_truncated, write_error, ring_error, stats_done,
      stats_skipped} = '0;
     window_timeout = 0;
+    blanked = 0;
+    reseed = 0;
     wen = 0;
     stats_capture = 0;
   endtask
@@ -1426,6 +1689,17 @@ module tb_qh_regs_edges;
              stale_clears_on_event);
     $display("host writes %0d (%0d behind a response, %0d issued late), reads %0d", writes_done,
              writes_behind_response, writes_issued_late, reads_done);
+    $display(
+        "blanking counters: saturated updates %0d %0d %0d, clears on an event %0d %0d %0d, nonzero record pairs %0d",
+        blank_saturated_events[0], blank_saturated_events[1], blank_saturated_events[2],
+        blank_clears_on_event[0], blank_clears_on_event[1], blank_clears_on_event[2],
+        blank_record_pairs);
+    foreach (blank_saturated_events[i]) begin
+      if (blank_saturated_events[i] == 0 || blank_clears_on_event[i] == 0) begin
+        fail("blanking counter coverage incomplete");
+      end
+    end
+    if (blank_record_pairs == 0) fail("blanking record pairs not checked");
     if (clip_saturated_events == 0 || clip_clears_on_event == 0 || count_saturated_events == 0 ||
         count_clears_on_event == 0 || irq_clears_on_event == 0 || stale_clears_on_event == 0 ||
         writes_behind_response == 0 || writes_issued_late == 0 || reads_done < 100) begin
