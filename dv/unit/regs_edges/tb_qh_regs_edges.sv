@@ -276,7 +276,6 @@ module tb_qh_regs_edges;
     end
   end
 
-  // event counter and interrupt model, every event registered once on arrival
   // The record holds counters 0x200 to 0x260 in pairs 0 to 12 and the blanking counters
   // (0x264 to 0x26C) in pairs 13 and 14, each group ending in a zero word.
   localparam int FirstBlankCounter = 25;
@@ -287,6 +286,7 @@ module tb_qh_regs_edges;
     return pair == 13 ? {copy[26], copy[25]} : {32'd0, copy[27]};
   endfunction
 
+  // event counter and interrupt model, every event registered once on arrival
 
   logic [CountWidth-1:0] m_count[NumCounters];
   logic [CountWidth-1:0] m_count_copy[NumCounters];
@@ -1297,23 +1297,27 @@ module tb_qh_regs_edges;
   endtask
 
   task automatic check_blank_reset(string when);
-    for (int r = 0; r < 4; r++)
-      expect_register(BlankAddrs[r], BlankResets[r], {BlankNames[r], when});
+    string what;
+    for (int r = 0; r < 4; r++) begin
+      what = {BlankNames[r], when};
+      expect_register(BlankAddrs[r], BlankResets[r], what);
+    end
     for (int i = 0; i < 3; i++) begin
-      expect_register(BlankCountAddrs[i], 0, $sformatf("counter at %h%s", BlankCountAddrs[i], when
-                      ));
+      what = $sformatf("counter at %h%s", BlankCountAddrs[i], when);
+      expect_register(BlankCountAddrs[i], 0, what);
     end
   endtask
 
   // each register with every bit set, every bit clear and a random value
   task automatic blank_register_writes();
     logic [31:0] value;
+    string what;
     for (int r = 0; r < 4; r++) begin
       for (int k = 0; k < 3; k++) begin
         value = k == 0 ? '1 : k == 1 ? '0 : $urandom;
+        what  = $sformatf("%s after a write of %h", BlankNames[r], value);
         control_write(BlankAddrs[r], value);
-        expect_register(BlankAddrs[r], value & BlankMasks[r], $sformatf(
-                        "%s after a write of %h", BlankNames[r], value));
+        expect_register(BlankAddrs[r], value & BlankMasks[r], what);
       end
     end
   endtask
