@@ -8,6 +8,7 @@ bind qh_dma qh_dma_checker u_checker (
     .m_axi_wvalid    (m_axi_wvalid),
     .m_axi_wready    (m_axi_wready),
     .m_axi_wlast     (m_axi_wlast),
+    .m_axi_wdata     (m_axi_wdata),
     .m_axi_arvalid   (m_axi_arvalid),
     .m_axi_arready   (m_axi_arready),
     .m_axi_araddr    (m_axi_araddr),
@@ -42,5 +43,8 @@ bind qh_dma qh_dma_checker u_checker (
     .stats_rd_beat   (csr.stats_rd_beat),
     .stats_fill      (3'(u_export.u_stats.count)),
     .stats_pop       (u_export.u_stats.pop),
-    .stats_head_valid(u_export.u_stats.head_valid)
+    .stats_head_valid(u_export.u_stats.head_valid),
+    .record_start    (u_export.idle && (u_export.close_due || csr.stats_due)),
+    .record_stats    (u_export.stats_record),
+    .blank_count     (u_export.info.blank_count)
 );

@@ -11,6 +11,7 @@ module qh_dma_checker
     input logic                    m_axi_wvalid,
     input logic                    m_axi_wready,
     input logic                    m_axi_wlast,
+    input logic [AxiDataWidth-1:0] m_axi_wdata,
     input logic                    m_axi_arvalid,
     input logic                    m_axi_arready,
     input logic [AxiAddrWidth-1:0] m_axi_araddr,
@@ -48,7 +49,11 @@ module qh_dma_checker
     input stats_beat_t                     stats_rd_beat,
     input logic        [              2:0] stats_fill,
     input logic                            stats_pop,
-    input logic                            stats_head_valid
+    input logic                            stats_head_valid,
+
+    input logic        record_start,
+    input logic        record_stats,
+    input snap_count_t blank_count
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -195,6 +200,36 @@ module qh_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n) stats_fill <= 3'(StatsReadLatency + 1));
   stats_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) stats_pop |-> stats_head_valid);
+
+  // header and status beats of each record, found by counting its beats on the bus
+  localparam int unsigned RecordBeats = TriEntries + 2;
+
+  logic [$clog2(RecordBeats)-1:0] record_beat;
+  logic [                   15:0] header_sequence;
+  logic                           header_beat;
+  logic                           status_beat;
+
+  assign header_beat = w_take && record_beat == '0;
+  assign status_beat = w_take && 32'(record_beat) == (record_stats ? StatsBeats : RecordBeats) - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) record_beat <= '0;
+    else if (record_start) record_beat <= '0;
+    else if (w_take) record_beat <= record_beat + 1'b1;
+    if (header_beat) header_sequence <= record_stats ? m_axi_wdata[15:0] : m_axi_wdata[63:48];
+  end
+
+  stats_header_format :
+  assert property (@(posedge clk) disable iff (!rst_n) header_beat && record_stats |->
+      m_axi_wdata[23:16] == 8'(StatsFormat));
+  cov_status_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) status_beat && !record_stats |->
+      m_axi_wlast && m_axi_wdata[63:48] == header_sequence && m_axi_wdata[47:31] == '0 &&
+      m_axi_wdata[30:16] == blank_count && m_axi_wdata[15:2] == '0 &&
+      m_axi_wdata[1] != m_axi_wdata[0]);
+  stats_status_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) status_beat && record_stats |->
+      m_axi_wlast && m_axi_wdata[63:48] == header_sequence && m_axi_wdata[47:0] == 48'd1);
 
   // ring busy while entries are queued, read or still in the store
   logic ring_enable_q;

@@ -326,7 +326,7 @@ module qh_dma_export
                 info.slot
               };
             end else if (is_status) begin
-              wdata <= {sequence_number, 46'd0, truncated, !truncated};
+              wdata <= {sequence_number, 17'd0, info.blank_count, 14'd0, truncated, !truncated};
             end else begin
               wdata <= row_buffer[entry_lane];
               if (truncated || timed_out) wstrb <= '0;

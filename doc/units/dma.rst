@@ -73,7 +73,7 @@ a fixed base, with the status beat last.
 record        beats  bursts first address
 ============= ====== ====== ===================================================
 covariance    530    34     ``EXPORT_BASE`` bits 39:13, plus slot * 8192
-statistics    159    10     ``STATS_BASE`` bits 39:12
+statistics    161    11     ``STATS_BASE`` bits 39:12
 ============= ====== ====== ===================================================
 
 Each slot has an 8-bit close count. A close of a slot whose ``export_enable``
@@ -160,6 +160,16 @@ starts, which places the first read of the status copy after it has been
 taken. The writer inserts the sequence number into the header and writes the
 status beat itself.
 
+The record is format 2 (``StatsFormat``) and 161 beats long (``StatsBeats``),
+so its last burst is a single beat. Beats 0 to 157 are laid out as in format 1.
+Beat 158 holds ``CNT_BLANKED`` and ``CNT_BLANK_RESEEDS``, beat 159 holds
+``CNT_OUTCOME_BLANKED`` and a zero word, and beat 160 is the status beat. The
+three blanking counters are copied with the other event counters in the capture
+cycle, and ``qh_regs`` reads beats 158 and 159 as pairs 13 and 14 of that copy.
+The covariance record is unchanged apart from its status beat, which carries the
+window's blanked snapshot count (``close.info.blank_count``) in bits 30:16. The
+count is 0 while blanking is disabled.
+
 Eigenvalues
 -----------
 
@@ -187,6 +197,11 @@ burst at a time) it asserts:
 * a statistics record started only from idle, and no covariance hold or
   covariance event while it runs
 * beat reads within the record and at most three beats in the reader
+* the status beat of each record last in its burst and carrying the header's
+  sequence number, with the window's blanked count in bits 30:16 and exactly
+  one of the complete and truncated bits in a covariance record, and the
+  complete bit alone in a statistics record
+* FORMAT 2 in the header of every statistics record
 * every close count at 0, or at 1 after a close in the same cycle that was not
   due, in the cycle after ``csr.export_period_written`` and in the cycle after
   the slot's enable bit rises
@@ -203,4 +218,5 @@ statistics due strobe and beat data free beside the covariance inputs, so the
 ``progress`` task proves that a record of either kind ends within a bound on a
 bus whose waits are bounded, and that its end is reported. The period strobe
 and the enable bits are free as well, and the ``axi`` task also proves the
-close count restart above.
+close count restart above and that the covariance status beat carries the
+blanked count taken with the record's close.

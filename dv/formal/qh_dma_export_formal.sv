@@ -246,6 +246,30 @@ module qh_dma_export_formal
     end
   end
 
+  // the covariance status beat carries the window's blanked count
+  snap_count_t record_blank_count;
+  logic        status_loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_blank_count <= '0;
+      status_loaded <= 1'b0;
+    end else begin
+      if (u_export.idle && u_export.close_due) record_blank_count <= close_info.blank_count;
+      status_loaded <= u_export.w_take && u_export.is_status && !u_export.stats_record;
+    end
+  end
+
+  always_comb begin
+    if (CheckAxi && started && rst_n) begin
+      a_record_blank : assert (record_blank_count == u_export.info.blank_count);
+    end
+    if (CheckAxi && past_valid && rst_n && status_loaded) begin
+      a_status_blank :
+      assert (wdata[47:31] == '0 && wdata[30:16] == record_blank_count && wdata[15:2] == '0);
+    end
+  end
+
   // export counts restart at a period write and when a slot is enabled
   logic [NumSlots-1:0] enable_q;
   logic [NumSlots-1:0] restarted;
@@ -277,8 +301,8 @@ module qh_dma_export_formal
   // progress on the fair bus
   // An event is a beat loaded, an address taken or a response taken. Events come at most
   // GapLimit cycles apart, the longest gap being a last beat that waits for its ready and then
-  // for its response. A record holds at most 598 events (covariance) or 179 (statistics), so it
-  // ends within GapLimit cycles per event plus GapLimit, 20,366 and 6,120 cycles at WaitLimit 16.
+  // for its response. A record holds at most 598 events (covariance) or 183 (statistics), so it
+  // ends within GapLimit cycles per event plus GapLimit, 20,366 and 6,256 cycles at WaitLimit 16.
   // The invariants below are for the induction, which starts from any state that meets them.
   if (FairBus) begin : g_progress
     localparam int unsigned GapLimit = 2 * WaitLimit + 2;
