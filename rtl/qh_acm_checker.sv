@@ -12,6 +12,8 @@ module qh_acm_checker
     input slot_t                        rd_slot,
     input logic                         close_valid,
     input slot_t                        close_slot,
+    input snap_count_t                  close_snap_count,
+    input snap_count_t                  close_blank_count,
     input logic                         close_done,
     input logic                         bfp_req,
     input slot_t                        bfp_slot,
@@ -25,6 +27,9 @@ module qh_acm_checker
     input logic                         export_rvalid,
     input acc_row_t                     port_rdata,
     input logic                         swap,
+    input logic                         blank_read,
+    input slot_t                        blank_slot,
+    input logic                         blank_drop,
     input logic                         next_ready,
     input logic         [ NumSlots-1:0] fresh,
     input logic                         pass_re,
@@ -44,6 +49,9 @@ module qh_acm_checker
 );
 
   localparam int unsigned AccDepth = NumSlots * TriRows;
+  localparam int unsigned AgeWidth = 4;
+  localparam logic [AgeWidth-1:0] AgeMax = '1;
+  localparam logic [AgeWidth-1:0] BlankReadAge = AgeWidth'(8);
 
   snap_tags_t tags_q;
   logic [NumSlots-1:0] expect_q;
@@ -100,6 +108,53 @@ module qh_acm_checker
   assign pass_hazard = (ahead2_valid && ahead2_addr == pass_raddr)
       || (ahead1_valid && ahead1_addr == pass_raddr) || (ram_we && ram_waddr == pass_raddr);
 
+  // blanked bits after the hand-over
+  logic [AgeWidth-1:0] age_q;
+  logic [NumSlots-1:0] valid_mask;
+  logic [NumSlots-1:0] blanked_now;
+  logic [NumSlots-1:0] blanked_q;
+  logic [NumSlots-1:0] late_q;
+  logic [NumSlots-1:0] read_q;
+  logic [NumSlots-1:0] dropped_q;
+  logic read_start;
+  logic read_close;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      valid_mask[s]  = tags_q[s].valid;
+      blanked_now[s] = tags[s].blanked;
+    end
+  end
+
+  assign read_start = tags_q[blank_slot].start;
+  assign read_close = tags_q[blank_slot].close;
+
+  always_ff @(posedge clk) begin
+    blanked_q <= blanked_now;
+    if (!rst_n) begin
+      age_q     <= '0;
+      late_q    <= '0;
+      read_q    <= '0;
+      dropped_q <= '0;
+    end else if (handover) begin
+      age_q     <= AgeWidth'(1);
+      late_q    <= '0;
+      read_q    <= '0;
+      dropped_q <= '0;
+    end else begin
+      if (age_q != '0 && age_q != AgeMax) begin
+        age_q <= age_q + 1'b1;
+      end
+      late_q <= late_q | (blanked_now ^ blanked_q);
+      if (blank_read) begin
+        read_q[blank_slot] <= 1'b1;
+      end
+      if (blank_drop) begin
+        dropped_q[blank_slot] <= 1'b1;
+      end
+    end
+  end
+
   // ports in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !busy && !rd_en && !close_valid && !bfp_gnt
@@ -116,6 +171,21 @@ module qh_acm_checker
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> busy);
   a_swap_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> next_ready);
+
+  // blanked bits are read once for each valid slot, where its rows would begin
+  a_blank_read_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_read |-> busy && age_q >= BlankReadAge);
+  a_blank_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_read |-> valid_mask[blank_slot] && !read_q[blank_slot]);
+  a_blank_read_all :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> read_q == valid_mask);
+  a_blank_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && age_q >= BlankReadAge |-> ((blanked_now ^ blanked_q) & valid_mask) == '0);
+  a_blank_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> !dropped_q[write_slot]);
 
   // window closes
   a_close_tagged :
@@ -195,5 +265,21 @@ module qh_acm_checker
   cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit1);
   c_read_row_in_s3 :
   cover property (@(posedge clk) disable iff (!rst_n) granted && !read_zero && hit_now);
+
+  // blanked snapshots by their marks
+  c_acm_blanked_snapshot :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_drop && !read_start && !read_close);
+  c_acm_blanked_start :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_drop && read_start && !read_close);
+  c_acm_blanked_close :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_drop && !read_start && read_close);
+  c_acm_blanked_close_start :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_drop && read_start && read_close);
+  c_acm_blanked_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      blank_drop && late_q[blank_slot] && age_q == BlankReadAge);
+  c_acm_blanked_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      close_valid && close_snap_count == '0 && close_blank_count != '0);
 
 endmodule

@@ -67,9 +67,18 @@ module qh_acm_ctrl
     return (step && count != CountMax) ? count + 1'b1 : count;
   endfunction
 
+  // tags as copied at the hand-over, where the blanked bit is left out
+  typedef struct packed {
+    logic valid;
+    logic clipped;
+    logic start;
+    logic close;
+    gen_t gen;
+  } held_tag_t;
+
   state_e state_q;
   logic busy_q;
-  snap_tags_t tags_q;
+  held_tag_t [NumSlots-1:0] tags_q;
   logic [NumSlots-1:0] pending_q;
 
   // lowest pending slot lookahead
@@ -77,11 +86,11 @@ module qh_acm_ctrl
   logic next_any_q;
   slot_t next_slot_q;
   addr_t next_base_q;
-  snap_tag_t next_tag;
+  held_tag_t next_tag;
 
   // slot being worked on
   slot_t work_slot_q;
-  snap_tag_t work_tag_q;
+  held_tag_t work_tag_q;
   addr_t work_base_q;
   logic work_write_only_q;
   logic closed_first_q;
@@ -93,6 +102,7 @@ module qh_acm_ctrl
   logic [NumSlots-1:0] readable_q;
   snap_count_t [NumSlots-1:0] snap_count_q;
   snap_count_t [NumSlots-1:0] clip_count_q;
+  snap_count_t [NumSlots-1:0] blank_count_q;
   logic [NumSlots-1:0][CovWidth-1:0] mag_or_q;
   gen_t [NumSlots-1:0] gen_q;
 
@@ -114,15 +124,22 @@ module qh_acm_ctrl
   logic emit_armed;
   logic emit;
   slot_t emit_slot;
+  logic arm_rows;
+  logic arm_blank;
   logic arming;
   logic begin_rows;
+  logic drop;
   slot_t begin_slot;
   logic begin_start;
+  logic begin_close;
   logic begin_clipped;
   gen_t begin_gen;
   addr_t begin_base;
   logic begin_write_only;
   logic start_only;
+  logic start_window;
+  logic work_blanked;
+  logic next_blanked;
   logic work_free;
   logic next_free;
   logic work_then_close;
@@ -131,6 +148,13 @@ module qh_acm_ctrl
   state_e state_next;
 
   assign next_tag = tags_q[next_slot_q];
+
+  // Blanked bits are taken live from the half, because the detector may still
+  // set them for a few cycles after the hand-over. They are read only where a
+  // slot's first row would begin, which comes 8 cycles or more after it.
+  assign work_blanked = tags[work_slot_q].blanked;
+  assign next_blanked = tags[next_slot_q].blanked;
+
   assign issue_fire = (state_q == StateRows) && !stall;
   assign last_row = row_q == LastRow;
 
@@ -149,11 +173,13 @@ module qh_acm_ctrl
   // magnitude or
   assign work_then_close = work_tag_q.close && !work_tag_q.start && work_tag_q.valid;
   assign next_then_close = next_tag.close && !next_tag.start && next_tag.valid;
-  assign arming = issue_fire && last_row && work_then_close;
+  assign arm_rows = issue_fire && last_row && work_then_close;
+  assign arm_blank = drop && begin_close && !begin_start;
+  assign arming = arm_rows || arm_blank;
 
   assign seamless = next_valid_q && next_any_q && next_tag.valid
       && !(next_tag.close && next_tag.start) && next_free && next_ready && next_slot == next_slot_q
-      && !(next_then_close && (arm_q || arming));
+      && !(next_then_close && (arm_q || arm_rows));
 
   // pass sequencing
   always_comb begin
@@ -161,8 +187,10 @@ module qh_acm_ctrl
     take = 1'b0;
     emit_direct = 1'b0;
     begin_rows = 1'b0;
+    drop = 1'b0;
     begin_slot = work_slot_q;
     begin_start = work_tag_q.start;
+    begin_close = work_tag_q.close;
     begin_clipped = work_tag_q.clipped;
     begin_gen = work_tag_q.gen;
     begin_base = work_base_q;
@@ -200,8 +228,13 @@ module qh_acm_ctrl
             start_only = 1'b1;
             state_next = StateNext;
           end else if (next_ready && next_slot == work_slot_q && !(work_then_close && arm_q)) begin
-            begin_rows = 1'b1;
-            state_next = StateRows;
+            if (work_blanked) begin
+              drop = 1'b1;
+              state_next = StateNext;
+            end else begin
+              begin_rows = 1'b1;
+              state_next = StateRows;
+            end
           end
         end
       end
@@ -211,13 +244,19 @@ module qh_acm_ctrl
         // sees the late free checks only at its enable
         begin_slot = next_slot_q;
         begin_start = next_tag.start;
+        begin_close = next_tag.close;
         begin_clipped = next_tag.clipped;
         begin_gen = next_tag.gen;
         begin_base = next_base_q;
         if (issue_fire && last_row) begin
           if (seamless) begin
             take = 1'b1;
-            begin_rows = 1'b1;
+            if (next_blanked) begin
+              drop = 1'b1;
+              state_next = StateNext;
+            end else begin
+              begin_rows = 1'b1;
+            end
           end else begin
             state_next = StateNext;
           end
@@ -235,6 +274,9 @@ module qh_acm_ctrl
   end
 
   assign begin_write_only = begin_start || fresh_q[begin_slot];
+
+  // a blanked start opens an empty window
+  assign start_window = start_only || (drop && begin_start);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,8 +305,14 @@ module qh_acm_ctrl
       end
 
       if (state_q == StateIdle && handover) begin
-        tags_q <= tags;
         for (int s = 0; s < NumSlots; s++) begin
+          tags_q[s] <= '{
+              valid: tags[s].valid,
+              clipped: tags[s].clipped,
+              start: tags[s].start,
+              close: tags[s].close,
+              gen: tags[s].gen
+          };
           pending_q[s] <= tags[s].valid || tags[s].start || tags[s].close;
         end
       end else if (take) begin
@@ -300,12 +348,13 @@ module qh_acm_ctrl
   // window state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fresh_q      <= '1;
-      readable_q   <= '0;
-      snap_count_q <= '0;
-      clip_count_q <= '0;
-      mag_or_q     <= '0;
-      gen_q        <= '0;
+      fresh_q       <= '1;
+      readable_q    <= '0;
+      snap_count_q  <= '0;
+      clip_count_q  <= '0;
+      blank_count_q <= '0;
+      mag_or_q      <= '0;
+      gen_q         <= '0;
     end else begin
       if (begin_rows) begin
         fresh_q[begin_slot] <= 1'b0;
@@ -319,16 +368,20 @@ module qh_acm_ctrl
         end
         if (begin_start) begin
           gen_q[begin_slot] <= begin_gen;
+          blank_count_q[begin_slot] <= '0;
         end
       end
 
-      if (start_only) begin
-        fresh_q[work_slot_q]      <= 1'b1;
-        readable_q[work_slot_q]   <= 1'b0;
-        snap_count_q[work_slot_q] <= '0;
-        clip_count_q[work_slot_q] <= '0;
-        mag_or_q[work_slot_q]     <= '0;
-        gen_q[work_slot_q]        <= work_tag_q.gen;
+      if (start_window) begin
+        fresh_q[begin_slot]       <= 1'b1;
+        readable_q[begin_slot]    <= 1'b0;
+        snap_count_q[begin_slot]  <= '0;
+        clip_count_q[begin_slot]  <= '0;
+        blank_count_q[begin_slot] <= snap_count_t'(drop);
+        mag_or_q[begin_slot]      <= '0;
+        gen_q[begin_slot]         <= begin_gen;
+      end else if (drop) begin
+        blank_count_q[begin_slot] <= count_up(blank_count_q[begin_slot], 1'b1);
       end
 
       if (commit_valid) begin
@@ -365,15 +418,16 @@ module qh_acm_ctrl
             gen: gen_q[emit_slot],
             snap_count: snap_count_q[emit_slot],
             clip_count: clip_count_q[emit_slot],
-            blank_count: '0,
+            blank_count: blank_count_q[emit_slot],
             mag_or: mag_or_q[emit_slot]
         };
       end
 
+      // a blanked close has no rows to wait for
       if (arming) begin
         arm_q      <= 1'b1;
-        arm_done_q <= 1'b0;
-        arm_slot_q <= work_slot_q;
+        arm_done_q <= arm_blank;
+        arm_slot_q <= arm_blank ? begin_slot : work_slot_q;
       end else if (emit_armed) begin
         arm_q <= 1'b0;
       end else if (arm_q && commit_valid && commit_slot == arm_slot_q) begin
@@ -390,7 +444,7 @@ module qh_acm_ctrl
 
   assign busy             = busy_q && rst_n;
   assign load             = state_q == StateIdle && handover;
-  assign swap             = begin_rows;
+  assign swap             = begin_rows || drop;
   assign issue_valid      = state_q == StateRows;
   assign issue_row        = row_q;
   assign issue_addr       = addr_q;

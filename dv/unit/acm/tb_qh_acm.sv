@@ -6,7 +6,9 @@ module tb_qh_acm;
   localparam int unsigned Peak = 1024;
   localparam int unsigned PassBudget = NumSlots * TriRows + 40;
   localparam int unsigned CloseBudget = 2 * TriRows;
-  localparam int unsigned MaxCycles = 2_000_000;
+  localparam int unsigned MaxCycles = 3_000_000;
+  localparam int unsigned LatestTag = 7;
+  localparam int unsigned EarliestRead = 8;
 
   typedef enum int {
     AmpZero,
@@ -76,12 +78,32 @@ module tb_qh_acm;
   int plan_slot[$];
   int plan_row[$];
 
+  // blanked tags: a random bit is shown until a random cycle up to LatestTag
+  // after the hand-over, then the final one, and p_blank 0 draws nothing
+  typedef struct {
+    int slot;
+    bit valid;
+    bit start;
+    bit close;
+    bit blanked;
+    int late_at;
+  } half_plan_t;
+
+  int p_blank;
+  bit late_first;
+  half_plan_t half_plan[$];
+  bit [NumSlots-1:0] late_blanked;
+  int late_at[NumSlots];
+  int tag_age;
+  int plan_overruns[$];
+
   // reference model: open windows
   longint sum_re[NumSlots][TriEntries];
   longint sum_im[NumSlots][TriEntries];
   int win_count[NumSlots];
   int win_clip[NumSlots];
   int win_gen[NumSlots];
+  int win_blank[NumSlots];
 
   // closes owed by the half in hand, in slot order
   int close_queue[$];
@@ -90,6 +112,7 @@ module tb_qh_acm;
   int owed_count[NumSlots];
   int owed_clip[NumSlots];
   int owed_gen[NumSlots];
+  int owed_blank[NumSlots];
   bit owed_restart[NumSlots];
 
   // closed windows as the read ports must show them
@@ -116,6 +139,21 @@ module tb_qh_acm;
   int last_pass;
   int pass_max_plain;
   int pass_with_close;
+  int pass_blanked_part;
+  int pass_blanked_all;
+  int n_blank;
+  int n_blank_start;
+  int n_blank_close;
+  int n_blank_close_start;
+  int n_blank_window;
+  int n_blank_window_solved;
+  int n_late_first;
+  int n_burst_overrun;
+  longint handover_cycle;
+  bit first_row_seen;
+  bit first_read_seen;
+  int first_row_gap;
+  int first_read_gap;
 
   function automatic bit pick(int percent);
     return int'($urandom_range(99)) < percent;
@@ -157,6 +195,7 @@ module tb_qh_acm;
     end
     win_count[s] = 0;
     win_clip[s]  = 0;
+    win_blank[s] = 0;
     win_gen[s]   = gen;
   endtask
 
@@ -177,8 +216,15 @@ module tb_qh_acm;
     owed_count[s] = win_count[s];
     owed_clip[s] = win_clip[s];
     owed_gen[s] = win_gen[s];
+    owed_blank[s] = win_blank[s];
     owed_restart[s] = restart;
+    if (win_count[s] == 0 && win_blank[s] != 0) n_blank_window++;
     close_queue.push_back(s);
+  endtask
+
+  task automatic count_blanked(int s);
+    if (win_blank[s] < 32767) win_blank[s]++;
+    n_blank++;
   endtask
 
   task automatic accumulate(int s, int half, bit clipped);
@@ -199,15 +245,40 @@ module tb_qh_acm;
 
   task automatic make_half(output snap_tags_t tags);
     int half;
+    int first;
+    half_plan_t planned;
     half = held_half ? 0 : 1;
+    first = -1;
+    planned.slot = -1;
+    if (half_plan.size() != 0) begin
+      planned = half_plan.pop_front();
+      plan_overruns.push_back(n_overrun);
+    end
     for (int s = 0; s < NumSlots; s++) begin
       snap_tag_t tag;
+      bit blanked;
       if (pick(3)) slot_amp[s] = amp_e'($urandom_range(3));
       tag.valid = all_valid || pick(p_valid);
       tag.clipped = pick(10);
       tag.start = pick(p_start);
       tag.close = pick(p_close) || (force_close && s == force_close_slot);
       tag.gen = gen_t'($urandom());
+      tag.blanked = 1'b0;
+      late_blanked[s] = 1'b0;
+      late_at[s] = 0;
+      if (p_blank != 0) begin
+        late_blanked[s] = pick(p_blank);
+        tag.blanked = pick(50);
+        late_at[s] = int'($urandom_range(LatestTag));
+      end
+      if (planned.slot == s) begin
+        tag.valid = planned.valid;
+        tag.start = planned.start;
+        tag.close = planned.close;
+        late_blanked[s] = planned.blanked;
+        late_at[s] = planned.late_at;
+        tag.blanked = !late_blanked[s];
+      end
       for (int k = 0; k < NumInputs; k++) begin
         snap_data[half][s][k] = random_sample(slot_amp[s]);
       end
@@ -216,21 +287,43 @@ module tb_qh_acm;
         tag.start = first_directed;
         tag.close = directed.size() == 1;
         first_directed = 0;
+        late_blanked[s] = 1'b0;
+        late_at[s] = 0;
+        tag.blanked = 1'b0;
         for (int k = 0; k < NumInputs; k++) snap_data[half][s][k] = '0;
         snap_data[half][s][0] = directed.pop_front();
       end
+      // the first snapshot of the pass shows its final bit as late as allowed
+      if (late_first && tag.valid && first < 0) begin
+        first = s;
+        late_blanked[s] = pick(50);
+        late_at[s] = LatestTag;
+        tag.blanked = !late_blanked[s];
+        if (late_blanked[s]) n_late_first++;
+      end
+      if (late_at[s] == 0) tag.blanked = late_blanked[s];
       tags[s] = tag;
+      blanked = tag.valid && late_blanked[s];
 
+      // a blanked snapshot is absent, and only its count is kept
       if (tag.close && tag.start) begin
         owe_close(s, 1);
         start_window(s, int'(tag.gen));
-        if (tag.valid) accumulate(s, half, tag.clipped);
+        if (blanked) count_blanked(s);
+        else if (tag.valid) accumulate(s, half, tag.clipped);
       end else if (tag.start) begin
         start_window(s, int'(tag.gen));
-        if (tag.valid) accumulate(s, half, tag.clipped);
+        if (blanked) count_blanked(s);
+        else if (tag.valid) accumulate(s, half, tag.clipped);
       end else begin
-        if (tag.valid) accumulate(s, half, tag.clipped);
+        if (blanked) count_blanked(s);
+        else if (tag.valid) accumulate(s, half, tag.clipped);
         if (tag.close) owe_close(s, 0);
+      end
+      if (blanked) begin
+        if (tag.start && tag.close) n_blank_close_start++;
+        else if (tag.start) n_blank_start++;
+        else if (tag.close) n_blank_close++;
       end
       if (tag.close) begin
         n_close++;
@@ -247,6 +340,7 @@ module tb_qh_acm;
     snap.handover <= 1'b1;
     snap.half <= held_half;
     snap.tags <= tags;
+    tag_age <= 0;
     n_handover++;
   endtask
 
@@ -254,9 +348,14 @@ module tb_qh_acm;
     if (!rst_n) begin
       snap.handover  <= 1'b0;
       boundary_timer <= 0;
+      for (int s = 0; s < NumSlots; s++) late_at[s] = 0;
       if (first_armed) hand_over();
     end else begin
       snap.handover <= 1'b0;
+      tag_age <= tag_age + 1;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (late_at[s] == tag_age + 1) snap.tags[s].blanked <= late_blanked[s];
+      end
       if (traffic && boundary_timer + 1 >= period) begin
         boundary_timer <= 0;
         if (snap.busy) begin
@@ -297,6 +396,35 @@ module tb_qh_acm;
         if (close_queue.size() != 0) begin
           $fatal(1, "pass ended with %0d closes owed, first slot %0d", close_queue.size(),
                  close_queue[0]);
+        end
+      end
+    end
+  end
+
+  // the first row and the first blanked-bit read of every pass, from the hand-over
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_row_seen  <= 1'b1;
+      first_read_seen <= 1'b1;
+    end else begin
+      if (snap.handover) begin
+        handover_cycle  <= cycle;
+        first_row_seen  <= 1'b0;
+        first_read_seen <= 1'b0;
+      end
+      if (!first_row_seen && u_acm.issue_valid && u_acm.issue_row == '0) begin
+        first_row_seen <= 1'b1;
+        if (cycle - handover_cycle < longint'(EarliestRead)) begin
+          $fatal(1, "first row %0d cycles after the hand-over", cycle - handover_cycle);
+        end
+        if (first_row_gap < 0 || int'(cycle - handover_cycle) < first_row_gap) begin
+          first_row_gap = int'(cycle - handover_cycle);
+        end
+      end
+      if (!first_read_seen && (u_acm.u_ctrl.begin_rows || u_acm.u_ctrl.drop)) begin
+        first_read_seen <= 1'b1;
+        if (first_read_gap < 0 || int'(cycle - handover_cycle) < first_read_gap) begin
+          first_read_gap = int'(cycle - handover_cycle);
         end
       end
     end
@@ -391,10 +519,13 @@ module tb_qh_acm;
       mag_or |= magnitude(owed_im[s][n]);
     end
     if (close.info.gen !== gen_t'(owed_gen[s]) || int'(close.info.snap_count) != owed_count[s]
-        || int'(close.info.clip_count) != owed_clip[s] || close.info.mag_or !== mag_or[31:0]) begin
-      $fatal(1, "close of slot %0d: gen %0d count %0d clip %0d or %h, expected %0d %0d %0d %h", s,
-             close.info.gen, close.info.snap_count, close.info.clip_count, close.info.mag_or,
-             owed_gen[s], owed_count[s], owed_clip[s], mag_or[31:0]);
+        || int'(close.info.clip_count) != owed_clip[s] || close.info.mag_or !== mag_or[31:0]
+        || int'(close.info.blank_count) != owed_blank[s]) begin
+      $fatal(
+          1,
+          "close of slot %0d: gen %0d count %0d clip %0d blanked %0d or %h, expected %0d %0d %0d %0d %h",
+          s, close.info.gen, close.info.snap_count, close.info.clip_count, close.info.blank_count,
+          close.info.mag_or, owed_gen[s], owed_count[s], owed_clip[s], owed_blank[s], mag_or[31:0]);
     end
   endtask
 
@@ -495,6 +626,7 @@ module tb_qh_acm;
         readable_now[s] = 1;
         host_slot = s;
         host_solve = !solver_busy && pick(p_solve);
+        if (host_solve && owed_count[s] == 0 && owed_blank[s] != 0) n_blank_window_solved++;
         host_timer = host_solve ? int'($urandom_range(3)) : int'($urandom_range(8));
         host_state = host_solve ? HostStart : HostDone;
       end
@@ -664,8 +796,9 @@ module tb_qh_acm;
   endtask
 
   // one pass started at a quiet time, all slots valid, measured
-  task automatic measure_pass(bit with_close, output int length);
+  task automatic measure_pass(bit with_close, int blank_percent, output int length);
     wait_idle();
+    p_blank = blank_percent;
     all_valid = 1;
     p_start = 0;
     p_close = 0;
@@ -689,7 +822,20 @@ module tb_qh_acm;
       end
     end
     while (pass_start >= 0) @(posedge clk);
-    length = last_pass;
+    length  = last_pass;
+    p_blank = 0;
+    wait_idle();
+  endtask
+
+  // one planned slot per half, the others random
+  task automatic plan(int slot, bit valid, bit start, bit close, bit blanked);
+    half_plan.push_back('{slot: slot, valid: valid, start: start, close: close,
+                        blanked: blanked, late_at: int'($urandom_range(LatestTag))});
+  endtask
+
+  task automatic run_plan();
+    traffic = 1;
+    while (half_plan.size() != 0) @(posedge clk);
     wait_idle();
   endtask
 
@@ -725,6 +871,10 @@ module tb_qh_acm;
     p_solve = 70;
     p_export = 20;
     first_armed = 0;
+    p_blank = 0;
+    late_first = 0;
+    first_row_gap = -1;
+    first_read_gap = -1;
     rst_n = 0;
     wait_cycles(5);
     release_reset();
@@ -774,8 +924,8 @@ module tb_qh_acm;
     wait_idle();
 
     // pass budget
-    measure_pass(0, pass_max_plain);
-    measure_pass(1, pass_with_close);
+    measure_pass(0, 0, pass_max_plain);
+    measure_pass(1, 0, pass_with_close);
     $display("MEASURED acm pass, 32 slots: %0d cycles (budget %0d)", pass_max_plain, PassBudget);
     $display(
         "MEASURED acm pass, 32 slots with a solved close and its export: %0d cycles (budget %0d)",
@@ -792,6 +942,86 @@ module tb_qh_acm;
     if (n_close_alone == 0 || n_close_start == 0 || n_solve < 20 || max_exp < 3 || n_zero == 0
         || n_export_stale == 0 || n_sat == 0) begin
       $fatal(1, "coverage short");
+    end
+    $display("MEASURED first row of a pass after its hand-over: %0d cycles (at least %0d)",
+             first_row_gap, EarliestRead);
+
+    // blanked snapshots among random tags at the nominal rate
+    p_valid  = 70;
+    p_start  = 8;
+    p_close  = 8;
+    p_solve  = 70;
+    p_export = 20;
+    p_blank  = 20;
+    period   = Nominal;
+    traffic  = 1;
+    wait_cycles(120 * Nominal);
+
+    // every slot valid at the peak rate, and the first snapshot of each pass
+    // showing its final bit in the last cycle allowed
+    all_valid = 1;
+    p_start = 4;
+    p_close = 4;
+    period = Peak;
+    late_first = 1;
+    wait_cycles(80 * Peak);
+    late_first = 0;
+    all_valid  = 0;
+
+    // a burst then a quiet spectrum of slot 30 across an overrun
+    wait_idle();
+    all_valid = 1;
+    p_start = 0;
+    p_close = 0;
+    p_solve = 100;
+    p_blank = 0;
+    period = Peak - 64;
+    plan_overruns.delete();
+    plan(30, 1, 1, 0, 0);
+    plan(30, 1, 0, 0, 1);
+    plan(30, 1, 0, 0, 0);
+    plan(30, 1, 0, 1, 0);
+    run_plan();
+    if (plan_overruns[2] > plan_overruns[1]) n_burst_overrun++;
+    all_valid = 0;
+
+    // close and start together on blanked snapshots, and fully blanked windows
+    p_valid = 70;
+    p_blank = 20;
+    period = Nominal;
+    plan(12, 1, 1, 0, 0);
+    plan(12, 1, 1, 1, 1);
+    plan(12, 1, 0, 0, 0);
+    plan(12, 1, 1, 1, 1);
+    plan(12, 1, 0, 0, 1);
+    plan(12, 1, 0, 1, 1);
+    plan(12, 1, 1, 0, 1);
+    plan(12, 0, 0, 1, 0);
+    plan(12, 0, 1, 0, 0);
+    plan(12, 1, 0, 0, 1);
+    plan(12, 0, 0, 0, 0);
+    plan(12, 1, 1, 1, 1);
+    plan(12, 1, 0, 1, 1);
+    run_plan();
+
+    // shorter passes
+    measure_pass(0, 30, pass_blanked_part);
+    measure_pass(0, 100, pass_blanked_all);
+    $display("MEASURED acm pass, 32 slots, about 30%% blanked: %0d cycles", pass_blanked_part);
+    $display("MEASURED acm pass, 32 slots, all blanked: %0d cycles", pass_blanked_all);
+    $display("MEASURED first blanked-bit read of a pass after its hand-over: %0d cycles",
+             first_read_gap);
+    $display("blanked %0d (start %0d, close %0d, close with start %0d), late first %0d", n_blank,
+             n_blank_start, n_blank_close, n_blank_close_start, n_late_first);
+    $display("fully blanked windows %0d (solved %0d), burst across an overrun %0d", n_blank_window,
+             n_blank_window_solved, n_burst_overrun);
+    if (pass_blanked_part > pass_max_plain || pass_blanked_all > pass_blanked_part) begin
+      $fatal(1, "a pass with blanked snapshots is longer");
+    end
+    if (first_read_gap < int'(EarliestRead)) $fatal(1, "blanked bit read too early");
+    if (n_blank_start == 0 || n_blank_close == 0 || n_blank_close_start == 0
+        || n_blank_window_solved == 0 || n_late_first == 0 || n_burst_overrun == 0) begin
+      $fatal(1, "blanking coverage short");
     end
     $display("TEST PASSED");
     $finish;
