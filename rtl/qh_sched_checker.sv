@@ -4,38 +4,41 @@ module qh_sched_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                    enable,
-    input logic     [NumSlots-1:0] mark_start,
-    input logic     [NumSlots-1:0] mark_close,
-    input logic     [NumSlots-1:0] mark_start_new,
-    input logic     [NumSlots-1:0] mark_close_new,
-    input logic                    mark_handover,
-    input logic     [NumSlots-1:0] carried_start,
-    input logic     [NumSlots-1:0] carried_close,
-    input logic                    close_valid,
-    input slot_t                   close_slot,
-    input logic                    close_done,
-    input logic                    solve_start,
-    input slot_t                   solve_slot,
-    input logic                    commit_done,
-    input logic                    commit_applied,
-    input logic                    boundary,
-    input logic     [NumSlots-1:0] remap,
-    input outcome_e                outcome,
-    input logic                    outcome_valid,
-    input slot_t                   outcome_slot,
-    input logic                    stale,
-    input logic     [         3:0] stale_limit,
-    input logic     [NumSlots-1:0] revert,
-    input logic                    busy,
-    input logic                    restart,
-    input logic     [NumSlots-1:0] window_open,
-    input logic                    advance,
-    input logic     [        31:0] spectrum,
-    input slot_t                   status_slot,
-    input logic     [        31:0] status_word,
-    input logic     [NumSlots-1:0] use_projected,
-    input logic     [NumSlots-1:0] active_bank
+    input logic                       enable,
+    input logic        [NumSlots-1:0] mark_start,
+    input logic        [NumSlots-1:0] mark_close,
+    input logic        [NumSlots-1:0] mark_start_new,
+    input logic        [NumSlots-1:0] mark_close_new,
+    input logic                       mark_handover,
+    input logic        [NumSlots-1:0] carried_start,
+    input logic        [NumSlots-1:0] carried_close,
+    input logic                       close_valid,
+    input slot_t                      close_slot,
+    input snap_count_t                close_snap_count,
+    input snap_count_t                close_blank_count,
+    input snap_count_t                blank_limit,
+    input logic                       close_done,
+    input logic                       solve_start,
+    input slot_t                      solve_slot,
+    input logic                       commit_done,
+    input logic                       commit_applied,
+    input logic                       boundary,
+    input logic        [NumSlots-1:0] remap,
+    input outcome_e                   outcome,
+    input logic                       outcome_valid,
+    input slot_t                      outcome_slot,
+    input logic                       stale,
+    input logic        [         3:0] stale_limit,
+    input logic        [NumSlots-1:0] revert,
+    input logic                       busy,
+    input logic                       restart,
+    input logic        [NumSlots-1:0] window_open,
+    input logic                       advance,
+    input logic        [        31:0] spectrum,
+    input slot_t                      status_slot,
+    input logic        [        31:0] status_word,
+    input logic        [NumSlots-1:0] use_projected,
+    input logic        [NumSlots-1:0] active_bank
 );
 
   localparam int unsigned OwedWidth = 8;
@@ -193,6 +196,35 @@ module qh_sched_checker
   commit_remap_not_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_done && commit_applied |-> !solve_remapped);
+
+  // blanked windows, judged at the close and seen with the outcome
+  logic over_limit_q;
+  logic at_limit_q;
+  logic all_blanked_q;
+
+  always_ff @(posedge clk) begin
+    if (close_valid) begin
+      over_limit_q  <= close_blank_count > blank_limit;
+      at_limit_q    <= close_blank_count == blank_limit && close_blank_count != '0;
+      all_blanked_q <= close_snap_count == '0 && close_blank_count != '0;
+    end
+  end
+
+  blanked_over_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && outcome == OutcomeBlanked |-> over_limit_q);
+
+  c_sched_blanked_outcome :
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && outcome == OutcomeBlanked);
+  c_sched_blanked_at_limit_solved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && at_limit_q && outcome == OutcomeSolved);
+  c_sched_blanked_window_solved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && all_blanked_q && outcome == OutcomeSolved);
+  c_sched_blanked_window_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && all_blanked_q && outcome == OutcomeBlanked);
 
   // spectrum number
   spectrum_restart :

@@ -6,6 +6,7 @@ module qh_sched_close
 
     // policy settings
     input snap_count_t       clip_limit,
+    input snap_count_t       blank_limit,
     input logic        [3:0] stale_limit,
     input solver_cfg_t       solver_cfg,
 
@@ -14,6 +15,7 @@ module qh_sched_close
     input  slot_t       close_slot,
     input  gen_t        close_gen,
     input  snap_count_t close_clip_count,
+    input  snap_count_t close_blank_count,
     output logic        close_done,
 
     // slot table and window state
@@ -73,6 +75,8 @@ module qh_sched_close
       decision = OutcomeShort;
     end else if (close_clip_count > clip_limit) begin
       decision = OutcomeClipped;
+    end else if (close_blank_count > blank_limit) begin
+      decision = OutcomeBlanked;
     end else if (busy) begin
       decision = OutcomeOverrun;
     end else begin

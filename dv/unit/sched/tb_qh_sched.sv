@@ -52,6 +52,7 @@ module tb_qh_sched;
   int abort_pct;
   int acm_busy_pct;
   int clip_pct;
+  int blank_pct;
   int commit_latency;
   bit acm_wait_done;
   bit check_order;
@@ -103,17 +104,20 @@ module tb_qh_sched;
   bit [NumSlots-1:0] capture_close;
   bit [NumSlots-1:0] capture_valid;
   bit [NumSlots-1:0] capture_clip;
+  bit [NumSlots-1:0] capture_blank;
   gen_t capture_gen[NumSlots];
   bit done_half;
   bit [NumSlots-1:0] done_start;
   bit [NumSlots-1:0] done_close;
   bit [NumSlots-1:0] done_valid;
   bit [NumSlots-1:0] done_clip;
+  bit [NumSlots-1:0] done_blank;
   gen_t done_gen[NumSlots];
   bit acm_window[NumSlots];
   gen_t acm_gen[NumSlots];
   int acm_count[NumSlots];
   int acm_clip[NumSlots];
+  int acm_blank[NumSlots];
   close_info_t close_queue[$];
   sent_close_t sent_closes[$];
   int close_spacing;
@@ -141,7 +145,7 @@ module tb_qh_sched;
   bit outcome_seen[NumSlots];
 
   // statistics per phase
-  int outcome_total[5];
+  int outcome_total[6];
   int stale_total[NumSlots];
   int short_closes[NumSlots];
   int first_spectrum_closes[NumSlots];
@@ -153,6 +157,9 @@ module tb_qh_sched;
   int sweep_stage;
   int same_gen_short;
   int same_gen_discarded;
+  int all_blanked_closes;
+  int clipped_and_blanked;
+  int at_blank_limit;
 
   function automatic int roll(int pct);
     return int'($urandom_range(99, 0)) < pct;
@@ -216,33 +223,39 @@ module tb_qh_sched;
     end
   endtask
 
-  // acm: closes before starts, then the snapshot
-  task automatic acm_take_half();
+  // acm: a close with a start goes first, a blanked snapshot only counts
+  task automatic acm_close(int s);
     close_info_t info;
+    info = '0;
+    info.slot = slot_t'(s);
+    info.gen = acm_gen[s];
+    info.snap_count = snap_count_t'(acm_count[s]);
+    info.clip_count = snap_count_t'(acm_clip[s]);
+    info.blank_count = snap_count_t'(acm_blank[s]);
+    if (acm_count[s] == 0 && acm_blank[s] != 0) all_blanked_closes++;
+    close_queue.push_back(info);
+    acm_window[s] = 1'b0;
+  endtask
+
+  task automatic acm_take_half();
     for (int s = 0; s < NumSlots; s++) begin
-      if (done_close[s] && !done_start[s] && done_valid[s] && acm_window[s]) begin
-        acm_count[s]++;
-        if (done_clip[s]) acm_clip[s]++;
-      end
-      if (done_close[s]) begin
-        info = '0;
-        info.slot = slot_t'(s);
-        info.gen = acm_gen[s];
-        info.snap_count = snap_count_t'(acm_count[s]);
-        info.clip_count = snap_count_t'(acm_clip[s]);
-        close_queue.push_back(info);
-        acm_window[s] = 1'b0;
-      end
+      if (done_close[s] && done_start[s]) acm_close(s);
       if (done_start[s]) begin
         acm_window[s] = 1'b1;
         acm_gen[s] = done_gen[s];
         acm_count[s] = 0;
         acm_clip[s] = 0;
+        acm_blank[s] = 0;
       end
-      if (!done_close[s] && done_valid[s] && acm_window[s]) begin
-        acm_count[s]++;
-        if (done_clip[s]) acm_clip[s]++;
+      if (done_valid[s] && acm_window[s]) begin
+        if (done_blank[s]) begin
+          acm_blank[s]++;
+        end else begin
+          acm_count[s]++;
+          if (done_clip[s]) acm_clip[s]++;
+        end
       end
+      if (done_close[s] && !done_start[s]) acm_close(s);
     end
   endtask
 
@@ -253,7 +266,8 @@ module tb_qh_sched;
     outcome_total[kind]++;
     last_outcome[slot] = kind;
     outcome_seen[slot] = 1'b1;
-    raise = kind != OutcomeUnmapped && decision_mapped[slot] && !remap_prev[slot];
+    raise = kind != OutcomeUnmapped && kind != OutcomeSolved && decision_mapped[slot] &&
+        !remap_prev[slot];
     base = fail_count[slot];
     if (raise) begin
       fail_count[slot] = base == 15 ? 15 : base + 1;
@@ -374,8 +388,9 @@ module tb_qh_sched;
           capture_close = mark.close & ~(latch_handover ? mark.carried_close & ~mark.close_new : '0);
           capture_valid = tb_mapped;
           for (int s = 0; s < NumSlots; s++) begin
-            capture_gen[s]  = tb_gen[s];
-            capture_clip[s] = roll(clip_pct);
+            capture_gen[s]   = tb_gen[s];
+            capture_clip[s]  = roll(clip_pct);
+            capture_blank[s] = blank_pct != 0 && roll(blank_pct);
           end
           if (latch_handover && (mark.carried_start & mark.start_new) != '0) renewed_kept++;
         end
@@ -409,11 +424,15 @@ module tb_qh_sched;
           if (close.info.gen == tb_gen[slot]) same_gen_short++;
         end else if (close.info.clip_count > csr.clip_limit) begin
           kind = OutcomeClipped;
+          if (close.info.blank_count > csr.blank_limit) clipped_and_blanked++;
+        end else if (close.info.blank_count > csr.blank_limit) begin
+          kind = OutcomeBlanked;
         end else if (model_busy) begin
           kind = OutcomeOverrun;
         end else begin
           kind = OutcomeSolved;
         end
+        if (close.info.blank_count == csr.blank_limit && kind == OutcomeSolved) at_blank_limit++;
         if (remap_log[slot].size() != 0 && window.first == remap_log[slot][$]) begin
           first_spectrum_closes[slot]++;
           if (kind == OutcomeShort) first_spectrum_short[slot]++;
@@ -508,6 +527,7 @@ module tb_qh_sched;
           done_close = capture_close;
           done_valid = capture_valid;
           done_clip  = capture_clip;
+          done_blank = capture_blank;
           done_gen   = capture_gen;
         end
         capturing = 1'b0;
@@ -661,6 +681,9 @@ module tb_qh_sched;
     renewed_kept = 0;
     same_gen_short = 0;
     same_gen_discarded = 0;
+    all_blanked_closes = 0;
+    clipped_and_blanked = 0;
+    at_blank_limit = 0;
   endtask
 
   // a table change for one slot, taken at the next boundary
@@ -697,6 +720,7 @@ module tb_qh_sched;
     abort_pct = 0;
     acm_busy_pct = 0;
     clip_pct = 0;
+    blank_pct = 0;
     commit_latency = 60;
     acm_wait_done = 1'b1;
     check_order = 1'b1;
@@ -737,10 +761,12 @@ module tb_qh_sched;
       last_outcome[s] = OutcomeSolved;
       stale_total[s] = 0;
       acm_window[s] = 1'b0;
+      acm_blank[s] = 0;
     end
     csr.enable = 1'b0;
     csr.n_int = 15'd1024;
     csr.clip_limit = 15'h7fff;
+    csr.blank_limit = 15'h7fff;
     csr.stale_limit = 4'd0;
     csr.solver_cfg = solver_cfg_t'({$urandom(), $urandom()});
     csr.status_slot = '0;
@@ -781,7 +807,7 @@ module tb_qh_sched;
     settle();
     if (outcome_total[OutcomeSolved] < NumSlots || outcome_total[OutcomeSolved] !=
         outcome_total[0] + outcome_total[1] + outcome_total[2] + outcome_total[3] +
-        outcome_total[4]) begin
+        outcome_total[4] + outcome_total[5]) begin
       $fatal(1, "N_int 1024: %0d solved closes", outcome_total[OutcomeSolved]);
     end
     sweep();
@@ -992,6 +1018,79 @@ module tb_qh_sched;
       $fatal(1, "after reset: %0d solved closes", outcome_total[OutcomeSolved]);
     end
     $display("reset in traffic: %0d closes solved after it", outcome_total[OutcomeSolved]);
+
+    // blanked snapshots beside clipped ones, about half of the windows over
+    // each limit, where the clip rule goes first
+    clear_stats();
+    commit_latency = 60;
+    gap_min = 4;
+    gap_max = 6;
+    clip_pct = 5;
+    csr.clip_limit = 15'd41;
+    blank_pct = 20;
+    csr.blank_limit = 15'd205;
+    resume();
+    wait_spectra(3 * 1024 + 64);
+    settle();
+    if (outcome_total[OutcomeBlanked] == 0 || outcome_total[OutcomeClipped] == 0 ||
+        outcome_total[OutcomeSolved] == 0 || clipped_and_blanked == 0) begin
+      $fatal(1, "blanked beside clipped: %0d blanked, %0d clipped (%0d over both), %0d solved",
+             outcome_total[OutcomeBlanked], outcome_total[OutcomeClipped], clipped_and_blanked,
+             outcome_total[OutcomeSolved]);
+    end
+    sweep();
+    $display("blanked beside clipped: %0d blanked, %0d clipped (%0d over both), %0d solved",
+             outcome_total[OutcomeBlanked], outcome_total[OutcomeClipped], clipped_and_blanked,
+             outcome_total[OutcomeSolved]);
+
+    // fully blanked windows under a limit one below their count, stale limit 2
+    clear_stats();
+    foreach (stale_total[s]) stale_total[s] = 0;
+    clip_pct = 0;
+    csr.clip_limit = 15'h7fff;
+    blank_pct = 100;
+    csr.blank_limit = 15'd1023;
+    csr.stale_limit = 4'd2;
+    resume();
+    wait_spectra(3 * 1024 + 64);
+    settle();
+    for (int s = 0; s < NumSlots; s++) begin
+      if (stale_total[s] != 1)
+        $fatal(1, "fully blanked: slot %0d went stale %0d times", s, stale_total[s]);
+    end
+    if (outcome_total[OutcomeBlanked] < 2 * NumSlots || all_blanked_closes <
+        outcome_total[OutcomeBlanked]) begin
+      $fatal(1, "fully blanked: %0d blanked outcomes, %0d fully blanked closes",
+             outcome_total[OutcomeBlanked], all_blanked_closes);
+    end
+    sweep();
+    $display("fully blanked, limit below: %0d blanked, %0d solved, one stale event per slot",
+             outcome_total[OutcomeBlanked], outcome_total[OutcomeSolved]);
+
+    // the same windows with the limit at their count, then above it
+    clear_stats();
+    csr.stale_limit = 4'd0;
+    csr.blank_limit = 15'd1024;
+    resume();
+    wait_spectra(1024 + 64);
+    settle();
+    if (outcome_total[OutcomeBlanked] != 0 || at_blank_limit < NumSlots) begin
+      $fatal(1, "fully blanked, limit at the count: %0d blanked, %0d solved at the limit",
+             outcome_total[OutcomeBlanked], at_blank_limit);
+    end
+    $display("fully blanked, limit at the count: %0d solved at the limit", at_blank_limit);
+    clear_stats();
+    csr.blank_limit = 15'h7fff;
+    resume();
+    wait_spectra(1024 + 64);
+    settle();
+    if (outcome_total[OutcomeBlanked] != 0 || outcome_total[OutcomeSolved] < NumSlots ||
+        all_blanked_closes < NumSlots) begin
+      $fatal(1, "fully blanked, limit above: %0d blanked, %0d solved",
+             outcome_total[OutcomeBlanked], outcome_total[OutcomeSolved]);
+    end
+    sweep();
+    $display("fully blanked, limit above: %0d solved", outcome_total[OutcomeSolved]);
     $display("TEST PASSED");
     $finish;
   end
