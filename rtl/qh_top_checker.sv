@@ -52,7 +52,8 @@ module qh_top_checker
     KindShort,
     KindStaleGen,
     KindClipped,
-    KindOverrun
+    KindOverrun,
+    KindBlanked
   } close_kind_e;
 
   logic short_q;
@@ -66,6 +67,7 @@ module qh_top_checker
       OutcomeShort: kind = short_q ? KindShort : KindStaleGen;
       OutcomeClipped: kind = KindClipped;
       OutcomeOverrun: kind = KindOverrun;
+      OutcomeBlanked: kind = KindBlanked;
       default: kind = KindSolved;
     endcase
   end
@@ -111,6 +113,8 @@ module qh_top_checker
   cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && kind == KindClipped);
   c_close_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && kind == KindOverrun);
+  c_close_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && kind == KindBlanked);
 
   // consecutive closes, any slots
   c_solved_then_solved :
@@ -131,6 +135,9 @@ module qh_top_checker
   c_solved_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindSolved && kind == KindOverrun);
+  c_solved_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindSolved && kind == KindBlanked);
 
   c_unmapped_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +157,9 @@ module qh_top_checker
   c_unmapped_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindUnmapped && kind == KindOverrun);
+  c_unmapped_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindUnmapped && kind == KindBlanked);
 
   c_short_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +179,9 @@ module qh_top_checker
   c_short_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindShort && kind == KindOverrun);
+  c_short_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindShort && kind == KindBlanked);
 
   c_stale_gen_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -188,6 +201,9 @@ module qh_top_checker
   c_stale_gen_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindStaleGen && kind == KindOverrun);
+  c_stale_gen_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindStaleGen && kind == KindBlanked);
 
   c_clipped_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -207,6 +223,9 @@ module qh_top_checker
   c_clipped_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindClipped && kind == KindOverrun);
+  c_clipped_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindClipped && kind == KindBlanked);
 
   c_overrun_then_solved :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -226,6 +245,31 @@ module qh_top_checker
   c_overrun_then_overrun :
   cover property (@(posedge clk) disable iff (!rst_n)
       next_close && last_q == KindOverrun && kind == KindOverrun);
+  c_overrun_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindOverrun && kind == KindBlanked);
+
+  c_blanked_then_solved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindSolved);
+  c_blanked_then_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindUnmapped);
+  c_blanked_then_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindShort);
+  c_blanked_then_stale_gen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindStaleGen);
+  c_blanked_then_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindClipped);
+  c_blanked_then_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindOverrun);
+  c_blanked_then_blanked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      next_close && last_q == KindBlanked && kind == KindBlanked);
 
   // pending marks
   c_close_start_pending :
