@@ -53,6 +53,24 @@ A pass over 32 valid slots with no close lasts 32 x 33 row cycles, plus 8
 cycles to the first row and 7 cycles of drain, counted from the hand-over cycle
 to the first cycle with ``busy`` low. Each granted port read adds one cycle.
 
+Blanked snapshots
+-----------------
+
+The blanked bit of a tag is not copied at the hand-over, because the burst
+detector may still set it for up to 7 cycles after it. The unit reads a valid
+slot's blanked bit from ``snap.tags`` in the cycle in which it would begin the
+slot's rows, which is the cycle before row 0 enters the issue stage. That
+cycle comes when the slot's vector is in the buffer, so it is never earlier
+than 8 cycles after the hand-over. The bit is read once for every
+valid slot of the half, and the bits of the half must not change after that
+cycle 8.
+
+A blanked snapshot is absent. Its vector is dropped from the buffer, no row is
+issued, and the snapshot counts only in the window's blanked count. Its start
+and close marks act as they do for a half with no snapshot of the slot. The
+hand-over and the row timing are those of an unblanked half, and a blanked slot
+takes about 8 cycles in place of its 33 rows, so a pass can only get shorter.
+
 Pipeline
 --------
 
@@ -86,6 +104,7 @@ field               reset        meaning
 fresh               1            window has no snapshot yet, reads return zero
 snapshot count      0            snapshots accumulated in the window, saturating
 clipped count       0            of those, snapshots tagged clipped, saturating
+blanked count       0            snapshots left out as blanked, saturating
 magnitude OR        0            OR of abs(re) and abs(im) over the 528 entries
                                  after the latest accumulation, 32-bit magnitudes
 readable            0            the last close's sums may be read without stale
@@ -100,7 +119,7 @@ Tags
 ----
 
 The tag bits of a slot select one of the sequences below. The snapshot is
-accumulated only where the tag is valid.
+accumulated only where the tag is valid and not blanked.
 
 ================= =================================================================
 start, close      sequence
@@ -117,6 +136,15 @@ start, close      sequence
 A window whose start had no snapshot stays fresh, and its first snapshot in a
 later half is also written without reading.
 
+A blanked snapshot changes the sequences as follows. With neither mark the
+blanked count goes up by one. A blanked start opens the window fresh with a
+blanked count of 1. A blanked close adds one to the blanked count and is
+placed in the arm register at once, where a close after rows would wait for
+its last row, so the pass goes on to the next slot. With both marks the old
+window is still closed and released first, and the new window then opens with
+a blanked count of 1. A window whose every snapshot was blanked closes with a
+snapshot count of 0 and reads as zero.
+
 Closes
 ------
 
@@ -129,6 +157,7 @@ field             value
 ``gen``           generation recorded at the window's start
 ``snap_count``    snapshots accumulated in the window
 ``clip_count``    clipped snapshots accumulated in the window
+``blank_count``   blanked snapshots of the window, counted from its start
 ``mag_or``        the slot's magnitude OR, including the last accumulation
 ================= ===============================================================
 
@@ -198,7 +227,15 @@ Checker
 * a port read of a row in S1, S2 or S3 in the grant cycle returns the value
   written by that row, and a read of a fresh slot returns zero
 * no pass read of a row that is still in S1 to S3
+* each valid slot's blanked bit read once per pass, never before cycle 8 after
+  the hand-over, the valid slots' blanked bits unchanged from that cycle while
+  busy, and no write to a slot whose snapshot was blanked in the pass
 * the quiet ports in reset
+
+Its cover points ``c_acm_blanked_snapshot``, ``_start``, ``_close`` and
+``_close_start`` count blanked snapshots by their marks, ``c_acm_blanked_late``
+a blanked bit that changed after the hand-over and was read in cycle 8, and
+``c_acm_blanked_window`` a close with no snapshot and a nonzero blanked count.
 
 Verification
 ------------
@@ -214,11 +251,28 @@ releases in the cycle after the close, random export reads of any slot, a reset
 in mid-pass and a hand-over and a port read in the first cycle after reset.
 The bench's export reader never holds the pass (``close.export_hold`` is tied
 low), so the wait on the export is not exercised there.
-``make build/unit/acm/passed`` runs it and prints the pass lengths below.
 
-============================================================== ========
-measured figure                                                cycles
-============================================================== ========
-pass, 32 valid slots                                           1,071
-pass, 32 valid slots, one solved close read out and exported   1,137
-============================================================== ========
+Later phases add blanked snapshots, with the reference leaving them out. Each
+tag shows a random blanked bit until a random cycle from 0 to 7 after the
+hand-over and the final bit from then on. These phases run random tags with
+20% blanked at the nominal rate, all slots at the peak rate with the first
+valid slot of each pass taking its final bit in cycle 7, a burst and then a
+quiet spectrum of slot 30 with an overrun between them, a planned sequence of
+slot 12 with close and start together on blanked snapshots and with fully
+blanked windows that are solved to a zero matrix, and passes with 30% and with
+all slots blanked. The phases of release 1.0 draw the same random numbers as
+before the blanked tags were added. The bench fails if the first row of a pass
+enters the issue stage fewer than 8 cycles after the hand-over, or if a pass
+with blanked slots is longer than the plain pass. ``make build/unit/acm/passed``
+runs it and prints the figures below (seed 1).
+
+================================================================ ========
+measured figure                                                  cycles
+================================================================ ========
+pass, 32 valid slots                                             1,071
+pass, 32 valid slots, one solved close read out and exported     1,137
+pass, 32 valid slots, about 30% blanked                          659
+pass, 32 valid slots, all blanked                                259
+hand-over to the first row at the issue stage, earliest          9
+hand-over to the first blanked-bit read, earliest                8
+================================================================ ========

@@ -103,9 +103,13 @@ order condition                                                          outcome
       short, or the slot was remapped after the close mark (section
       Short windows)
 3     ``close.info.clip_count`` > ``csr.clip_limit``                     clipped
-4     the solver is busy                                                 overrun
-5     none of the above                                                  solved
+4     ``close.info.blank_count`` > ``csr.blank_limit``                   blanked
+5     the solver is busy                                                 overrun
+6     none of the above                                                  solved
 ===== ================================================================= ===========
+
+A window whose every snapshot was blanked has a zero covariance. It is
+blanked when its count exceeds the limit, and otherwise solved, to rank 0.
 
 ``csr.outcome_valid`` is high for one cycle, the cycle after ``close.valid``,
 with ``outcome_slot`` and ``outcome``. Every close gets exactly one outcome, and
@@ -150,9 +154,9 @@ Failure count and stale weights
 
 Each slot has a consecutive-failure count of 4 bits that saturates at 15. In
 the ``close.valid`` cycle every outcome except solved and unmapped raises the
-count of the closing slot. ``commit_done`` with ``commit_applied`` clears
-the count of the slot being solved, and a remap clears the count of the
-remapped slot. In one cycle a remap of the slot wins over a raise, and an
+count of the closing slot, blanked included. ``commit_done`` with
+``commit_applied`` clears the count of the slot being solved, and a remap
+clears the count of the remapped slot. In one cycle a remap of the slot wins over a raise, and an
 applied commit is taken before a raise, so the count becomes 1.
 
 When a raise makes the count equal to ``csr.stale_limit`` and the limit is not
@@ -216,6 +220,13 @@ asserts:
   for an open window, and a mark shown as new is pending
 * USE_PROJECTED and ACTIVE_BANK of every status word equal the latched bits of
   its slot in the cycle before
+* a blanked outcome only for a close whose blanked count exceeds the limit
+
+Its cover points are ``c_sched_blanked_outcome``,
+``c_sched_blanked_at_limit_solved`` (a nonzero blanked count equal to the
+limit, solved), and ``c_sched_blanked_window_solved`` and
+``c_sched_blanked_window_blanked`` (a close with no snapshot and a nonzero
+blanked count, by outcome).
 
 Verification
 ------------
@@ -258,12 +269,24 @@ was driven. It runs these phases:
   two windows, which must fire nothing
 * disable for 300 spectra, enable, and a reset in mid-traffic followed by a
   fresh run
+* 5% clipped and 20% blanked snapshots with the clip limit at 41 and the blank
+  limit at 205, so that windows fall over either limit or both, where the clip
+  rule must win
+* every snapshot blanked, a blank limit of 1,023 and a stale limit of 2: blanked
+  outcomes, exactly one stale event per slot and LAST_OUTCOME 5 in the status
+  words, then the limit at 1,024 and at 0x7FFF, where every window is solved
 
-``make build/unit/sched/passed`` runs it in about 386,000 cycles and a few
+The ACM model counts blanked snapshots apart from the snapshot and clipped
+counts, as the ACM does. The phases before the blanked ones draw the same
+random numbers as they did before the blanked rule was added.
+
+``make build/unit/sched/passed`` runs it in about 437,000 cycles and a few
 seconds of wall time. Hand-made faults in the mark set and clear logic, the
 close-mark guard, the clip compare, the release timing and the restart clear
 were each caught. A copy of the unit that judges a close by the generation
 alone and never sets ``solve_remapped`` fails in the 256-remap phase, at the
 first close after the remaps, which it solves. A fault in the remap term of the
 short flag alone is not caught, because the generation check gives the same
-outcome.
+outcome. A blank compare of >= in place of >, the blanked rule placed ahead of
+the clip rule, and a blanked outcome that does not raise the failure count
+each fail the testbench or the checker.
