@@ -93,6 +93,7 @@ module qh_acm_ctrl
   held_tag_t work_tag_q;
   addr_t work_base_q;
   logic work_write_only_q;
+  logic work_blanked_q;
   logic closed_first_q;
   tri_row_idx_t row_q;
   addr_t addr_q;
@@ -137,7 +138,6 @@ module qh_acm_ctrl
   addr_t begin_base;
   logic begin_write_only;
   logic start_only;
-  logic start_window;
   logic work_blanked;
   logic next_blanked;
   logic work_free;
@@ -230,7 +230,7 @@ module qh_acm_ctrl
           end else if (next_ready && next_slot == work_slot_q && !(work_then_close && arm_q)) begin
             if (work_blanked) begin
               drop = 1'b1;
-              state_next = StateNext;
+              state_next = work_tag_q.start ? StateBegin : StateNext;
             end else begin
               begin_rows = 1'b1;
               state_next = StateRows;
@@ -253,7 +253,7 @@ module qh_acm_ctrl
             take = 1'b1;
             if (next_blanked) begin
               drop = 1'b1;
-              state_next = StateNext;
+              state_next = next_tag.start ? StateBegin : StateNext;
             end else begin
               begin_rows = 1'b1;
             end
@@ -275,9 +275,6 @@ module qh_acm_ctrl
 
   assign begin_write_only = begin_start || fresh_q[begin_slot];
 
-  // a blanked start opens an empty window
-  assign start_window = start_only || (drop && begin_start);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q           <= StateIdle;
@@ -292,6 +289,7 @@ module qh_acm_ctrl
       work_tag_q        <= '0;
       work_base_q       <= '0;
       work_write_only_q <= 1'b0;
+      work_blanked_q    <= 1'b0;
       closed_first_q    <= 1'b0;
       row_q             <= '0;
       addr_q            <= '0;
@@ -334,6 +332,14 @@ module qh_acm_ctrl
         closed_first_q <= 1'b1;
       end
 
+      // a blanked start is then taken as a start without a snapshot
+      if (drop) begin
+        work_tag_q.valid <= 1'b0;
+        work_blanked_q   <= 1'b1;
+      end else if (take) begin
+        work_blanked_q <= 1'b0;
+      end
+
       if (begin_rows) begin
         work_write_only_q <= begin_write_only;
         row_q             <= '0;
@@ -368,19 +374,24 @@ module qh_acm_ctrl
         end
         if (begin_start) begin
           gen_q[begin_slot] <= begin_gen;
-          blank_count_q[begin_slot] <= '0;
         end
       end
 
-      if (start_window) begin
-        fresh_q[begin_slot]       <= 1'b1;
-        readable_q[begin_slot]    <= 1'b0;
-        snap_count_q[begin_slot]  <= '0;
-        clip_count_q[begin_slot]  <= '0;
-        blank_count_q[begin_slot] <= snap_count_t'(drop);
-        mag_or_q[begin_slot]      <= '0;
-        gen_q[begin_slot]         <= begin_gen;
-      end else if (drop) begin
+      if (start_only) begin
+        fresh_q[work_slot_q]      <= 1'b1;
+        readable_q[work_slot_q]   <= 1'b0;
+        snap_count_q[work_slot_q] <= '0;
+        clip_count_q[work_slot_q] <= '0;
+        mag_or_q[work_slot_q]     <= '0;
+        gen_q[work_slot_q]        <= work_tag_q.gen;
+      end
+
+      // a blanked snapshot counts in the window it would have joined
+      if (start_only) begin
+        blank_count_q[work_slot_q] <= snap_count_t'(work_blanked_q);
+      end else if (begin_rows && begin_start) begin
+        blank_count_q[begin_slot] <= '0;
+      end else if (drop && !begin_start) begin
         blank_count_q[begin_slot] <= count_up(blank_count_q[begin_slot], 1'b1);
       end
 

@@ -61,9 +61,8 @@ detector may still set it for up to 7 cycles after it. The unit reads a valid
 slot's blanked bit from ``snap.tags`` in the cycle in which it would begin the
 slot's rows, which is the cycle before row 0 enters the issue stage. That
 cycle comes when the slot's vector is in the buffer, so it is never earlier
-than 8 cycles after the hand-over. The bit is read once for every
-valid slot of the half, and the bits of the half must not change after that
-cycle 8.
+than 8 cycles after the hand-over. The bit is read once for every valid slot
+of the half, and the bits of the half must not change from cycle 8 on.
 
 A blanked snapshot is absent. Its vector is dropped from the buffer, no row is
 issued, and the snapshot counts only in the window's blanked count. Its start
