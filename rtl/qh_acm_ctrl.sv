@@ -386,9 +386,11 @@ module qh_acm_ctrl
         gen_q[work_slot_q]        <= work_tag_q.gen;
       end
 
-      // a blanked snapshot counts in the window it would have joined
+      // Blanked count of the window the snapshot would have joined. In
+      // StateBegin, where a start without a snapshot is taken, begin_slot is the
+      // work slot.
       if (start_only) begin
-        blank_count_q[work_slot_q] <= snap_count_t'(work_blanked_q);
+        blank_count_q[begin_slot] <= snap_count_t'(work_blanked_q);
       end else if (begin_rows && begin_start) begin
         blank_count_q[begin_slot] <= '0;
       end else if (drop && !begin_start) begin
