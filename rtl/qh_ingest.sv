@@ -16,6 +16,7 @@ module qh_ingest
     qh_slotmap_if.source    slotmap,
     qh_mark_if.ingest       mark,
     qh_snap_if.ingest       snap,
+    qh_blank_if.ingest      blank,
     qh_ingest_csr_if.ingest csr
 );
 
@@ -46,6 +47,7 @@ module qh_ingest
   logic tbl_reject;
   logic handover;
   logic overrun;
+  logic capture;
 
   // input
   assign s_axis_tready = rst_n;
@@ -121,33 +123,39 @@ module qh_ingest
 
   // snapshot capture
   qh_ingest_capture u_capture (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .boundary      (boundary),
-      .present       (present),
-      .last          (last),
-      .discard       (discard),
-      .beat_data     (beat_data),
-      .beat_index    (beat_index),
-      .beat_clip     (beat_clip),
-      .slot_hit      (slot_hit),
-      .slot          (slot),
-      .mark_start    (mark.start),
-      .mark_close    (mark.close),
-      .mark_start_new(mark.start_new),
-      .mark_close_new(mark.close_new),
-      .gen           (gen),
-      .busy          (snap.busy),
-      .handover      (handover),
-      .half          (snap.half),
-      .tags          (snap.tags),
-      .carried_start (mark.carried_start),
-      .carried_close (mark.carried_close),
-      .overrun       (overrun),
-      .rd_en         (snap.rd_en),
-      .rd_slot       (snap.rd_slot),
-      .rd_beat       (snap.rd_beat),
-      .rd_data       (snap.rd_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .boundary        (boundary),
+      .present         (present),
+      .last            (last),
+      .discard         (discard),
+      .beat_data       (beat_data),
+      .beat_index      (beat_index),
+      .beat_clip       (beat_clip),
+      .slot_hit        (slot_hit),
+      .slot            (slot),
+      .mark_start      (mark.start),
+      .mark_close      (mark.close),
+      .mark_start_new  (mark.start_new),
+      .mark_close_new  (mark.close_new),
+      .gen             (gen),
+      .busy            (snap.busy),
+      .handover        (handover),
+      .half            (snap.half),
+      .tags            (snap.tags),
+      .carried_start   (mark.carried_start),
+      .carried_close   (mark.carried_close),
+      .overrun         (overrun),
+      .capture         (capture),
+      .capture_half    (blank.capture_half),
+      .decision        (blank.decision),
+      .decision_half   (blank.decision_half),
+      .decision_slot   (blank.decision_slot),
+      .decision_blanked(blank.decision_blanked),
+      .rd_en           (snap.rd_en),
+      .rd_slot         (snap.rd_slot),
+      .rd_beat         (snap.rd_beat),
+      .rd_data         (snap.rd_data)
   );
 
   // outputs
@@ -168,6 +176,7 @@ module qh_ingest
   assign mark.boundary = beat_valid && beat_sos && rst_n;
   assign mark.handover = handover && rst_n;
   assign snap.handover = handover && rst_n;
+  assign blank.capture = capture && rst_n;
 
   assign csr.tbl_reject = tbl_reject && rst_n;
   assign csr.boundary = beat_valid && beat_sos && rst_n;

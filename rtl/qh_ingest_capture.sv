@@ -33,6 +33,14 @@ module qh_ingest_capture
     output logic       [NumSlots-1:0] carried_close,
     output logic                      overrun,
 
+    // blank decisions, each for the snapshot whose beat 3 set its slot's valid bit
+    output logic  capture,
+    output logic  capture_half,
+    input  logic  decision,
+    input  logic  decision_half,
+    input  slot_t decision_slot,
+    input  logic  decision_blanked,
+
     // acm read port into its half
     input  logic       rd_en,
     input  slot_t      rd_slot,
@@ -44,6 +52,7 @@ module qh_ingest_capture
   localparam int unsigned SnapDepth = NumSlots * BeatsPerChannel;
   localparam int unsigned SnapAddrWidth = $clog2(SnapDepth);
   localparam int unsigned SnapWidth = $bits(beat_data_t);
+  localparam beat_t LastBeat = beat_t'(BeatsPerChannel - 1);
 
   typedef enum logic [1:0] {
     CapIdle,
@@ -151,6 +160,8 @@ module qh_ingest_capture
   logic [NumSlots-1:0] carry_mask_close;
 
   assign write = write_q && slot_hit;
+  assign capture = write && (beat_index == LastBeat);
+  assign capture_half = cap_half_q;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -163,10 +174,20 @@ module qh_ingest_capture
 
   always_comb begin
     tags_next = tags_q;
+
+    // blank decision
+    // A decision whose slot is no longer valid in its half belongs to a capture that
+    // restarted after that snapshot's beat 3, so it is dropped. It is applied ahead of
+    // the clear below, so a capture that begins in the same cycle also drops it.
+    if (decision && tags_q[decision_half][decision_slot].valid) begin
+      tags_next[decision_half][decision_slot].blanked = decision_blanked;
+    end
+
     for (int s = 0; s < NumSlots; s++) begin
       if (start_q) begin
         tags_next[cap_half_q][s].valid   = 1'b0;
         tags_next[cap_half_q][s].clipped = 1'b0;
+        tags_next[cap_half_q][s].blanked = 1'b0;
       end
       if (marks_q) begin
         tags_next[cap_half_q][s].start = mark_start[s] && !carry_mask_start[s];
@@ -174,13 +195,11 @@ module qh_ingest_capture
         tags_next[cap_half_q][s].gen   = gen[s];
       end
     end
-    if (write) begin
-      if (|beat_clip) begin
-        tags_next[cap_half_q][slot].clipped = 1'b1;
-      end
-      if (beat_index == beat_t'(BeatsPerChannel - 1)) begin
-        tags_next[cap_half_q][slot].valid = 1'b1;
-      end
+    if (write && (|beat_clip)) begin
+      tags_next[cap_half_q][slot].clipped = 1'b1;
+    end
+    if (capture) begin
+      tags_next[cap_half_q][slot].valid = 1'b1;
     end
   end
 

@@ -43,6 +43,16 @@ module qh_ingest_checker
     // capture writes
     input logic capture_write,
     input logic capture_half,
+    input logic capture_begin,
+
+    // blank decisions and the tags of both halves
+    input logic       blank_capture,
+    input logic       blank_capture_half,
+    input logic       decision,
+    input logic       decision_half,
+    input slot_t      decision_slot,
+    input logic       decision_blanked,
+    input snap_tags_t half_tags         [2],
 
     // clip counters
     input logic [NumInputs-1:0][CountWidth-1:0] clip_count,
@@ -53,6 +63,17 @@ module qh_ingest_checker
   localparam int unsigned PosWidth = $clog2(BeatsPerSpectrum);
   localparam logic [PosWidth-1:0] LastPos = PosWidth'(BeatsPerSpectrum - 1);
   localparam logic [CountWidth-1:0] CountMax = '1;
+  localparam int unsigned NumHalves = 2;
+  localparam beat_t LastBeat = beat_t'(BeatsPerChannel - 1);
+  localparam int unsigned DecisionLatency = 6;
+  localparam int unsigned AcmTagRead = 8;
+  localparam int unsigned SinceWidth = $clog2(AcmTagRead + 1);
+
+  typedef struct packed {
+    logic  awaiting;
+    logic  half;
+    slot_t slot;
+  } capture_entry_t;
 
   logic in_spectrum_q;
   logic [PosWidth-1:0] next_pos_q;
@@ -74,6 +95,16 @@ module qh_ingest_checker
   logic [NumInputs-1:0] clip_cleared;
   logic [NumInputs-1:0] clip_cleared_q;
   beat_t expect_beat_q;
+
+  capture_entry_t [DecisionLatency-1:0] captured_q;
+  logic [DecisionLatency-1:0] slot_awaiting;
+  logic [DecisionLatency-1:0] half_awaiting;
+  logic [DecisionLatency-1:0] answered;
+  logic [SinceWidth-1:0] since_handover_q;
+  logic shown_q;
+  logic shown_half_q;
+  slot_t shown_slot_q;
+  logic shown_blanked_q;
 
   // expected order of presented beats
   assign beat_pos = {beat_channel, beat_index};
@@ -103,6 +134,63 @@ module qh_ingest_checker
         seen_handover_q <= 1'b1;
       end
     end
+  end
+
+  // captured snapshots awaiting a decision
+  // Entry k holds the capture of k + 1 cycles ago. A decision answers the oldest
+  // entry of its half and slot, and an entry older than the decision latency
+  // leaves unanswered, as it does while blanking is disabled.
+  always_comb begin
+    answered = '0;
+    for (int k = 0; k < DecisionLatency; k++) begin
+      slot_awaiting[k] = captured_q[k].awaiting && (captured_q[k].slot == decision_slot);
+      half_awaiting[k] = slot_awaiting[k] && (captured_q[k].half == decision_half);
+    end
+    for (int k = DecisionLatency - 1; k >= 0; k--) begin
+      if (decision && half_awaiting[k] && (answered == '0)) begin
+        answered[k] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      captured_q <= '0;
+    end else begin
+      captured_q[0] <= capture_entry_t'{
+          awaiting: blank_capture,
+          half: blank_capture_half,
+          slot: beat_slot
+      };
+      for (int k = 1; k < DecisionLatency; k++) begin
+        captured_q[k] <= captured_q[k-1];
+        if (answered[k-1]) begin
+          captured_q[k].awaiting <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // decision shown in the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_handover_q <= '0;
+      shown_q <= 1'b0;
+    end else begin
+      if (snap_handover) begin
+        since_handover_q <= SinceWidth'(1);
+      end else if (since_handover_q != SinceWidth'(AcmTagRead)) begin
+        since_handover_q <= since_handover_q + SinceWidth'(1);
+      end
+      shown_q <= decision && half_tags[decision_half][decision_slot].valid &&
+          !(capture_begin && (capture_half == decision_half));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shown_half_q    <= decision_half;
+    shown_slot_q    <= decision_slot;
+    shown_blanked_q <= decision_blanked;
   end
 
   // previous cycle
@@ -157,7 +245,7 @@ module qh_ingest_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !beat_valid && !beat_abort && !mark_boundary && !mark_handover && !snap_handover &&
-      !acm_overrun && !frame_err && !tbl_reject && (remap == '0));
+      !acm_overrun && !frame_err && !tbl_reject && (remap == '0) && !blank_capture);
 
   // beat order
   a_sos_position :
@@ -259,6 +347,46 @@ module qh_ingest_checker
   a_read_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       snap_rd_en |-> snap_busy || snap_handover || held_q);
+
+  // blank capture and decisions
+  a_capture_at_beat3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_capture |-> beat_valid && (beat_index == LastBeat) && beat_slot_hit);
+
+  a_capture_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_capture == (capture_write && (beat_index == LastBeat)));
+
+  a_capture_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_capture |-> blank_capture_half == capture_half);
+
+  a_capture_sets_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      captured_q[0].awaiting |-> half_tags[captured_q[0].half][captured_q[0].slot].valid);
+
+  a_decision_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) decision |-> slot_awaiting != '0);
+
+  a_decision_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) decision |-> half_awaiting != '0);
+
+  a_decision_before_acm_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision && seen_handover_q && !snap_handover && (decision_half == snap_half) |->
+      since_handover_q < SinceWidth'(AcmTagRead));
+
+  a_decision_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shown_q |-> half_tags[shown_half_q][shown_slot_q].blanked == shown_blanked_q);
+
+  for (genvar h = 0; h < NumHalves; h++) begin : g_half
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      a_blanked_only_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          half_tags[h][s].blanked |-> half_tags[h][s].valid);
+    end
+  end
 
   // clip counters
   for (genvar i = 0; i < NumInputs; i++) begin : g_clip

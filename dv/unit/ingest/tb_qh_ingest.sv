@@ -63,6 +63,23 @@ module tb_qh_ingest;
     Full
   } cap_state_e;
 
+  // blanked values given: random, every one set or clear, or alternating in capture order
+  typedef enum int {
+    ValueRandom,
+    ValueSet,
+    ValueClear,
+    ValueAlternate
+  } value_mode_e;
+
+  // blank decision waiting for its cycle
+  typedef struct {
+    int id;
+    int half;
+    int slot;
+    bit blanked;
+    int due;
+  } decision_t;
+
   typedef enum int {
     KindClean,
     KindEarly,
@@ -84,6 +101,7 @@ module tb_qh_ingest;
   qh_slotmap_if slotmap ();
   qh_mark_if mark ();
   qh_snap_if snap ();
+  qh_blank_if blank ();
   qh_ingest_csr_if csr ();
 
   qh_ingest dut (
@@ -97,6 +115,7 @@ module tb_qh_ingest;
       .slotmap      (slotmap),
       .mark         (mark),
       .snap         (snap),
+      .blank        (blank),
       .csr          (csr)
   );
 
@@ -149,6 +168,9 @@ module tb_qh_ingest;
   bit [NumSlots-1:0] m_mask_close;
   bit rd_pipe_valid[2];
   beat_data_t rd_pipe_data[2];
+  int m_snap_id[2][NumSlots];
+  int m_next_id;
+  int m_full_overruns;
 
   // expected outputs after the current edge
   bit e_valid;
@@ -172,6 +194,25 @@ module tb_qh_ingest;
   int e_half;
   snap_tag_t e_tags[NumSlots];
   bit e_overrun;
+  bit e_capture;
+  int e_capture_half;
+  int e_capture_id;
+
+  // half held by the acm: captured snapshot of each slot, from the latest hand-over
+  bit acm_seen;
+  int acm_ids[NumSlots];
+  int acm_handover_cycle;
+
+  // behavioural blank decisions, in capture order, one a cycle at most
+  decision_t decision_q[$];
+  int decision_last_due;
+  int decision_min_delay;
+  int decision_max_delay;
+  int decision_skip_permille;
+  value_mode_e decision_mode;
+  bit decision_value[int];
+  int decision_cycle[int];
+  int capture_cycle[int];
 
   // emulated acm
   bit acm_holding;
@@ -206,6 +247,16 @@ module tb_qh_ingest;
   int n_valid_tags;
   int n_channel_err_idle;
   int n_clipped_beats;
+  int n_decisions;
+  int n_blanked;
+  int n_late_decisions;
+  int n_late_blanked;
+  int n_late_max;
+  int n_stale_dropped;
+  int n_stale_over_new;
+  int n_reset_dropped;
+  int n_overrun_handovers;
+  int n_overrun_blanked;
 
   // random helpers, kept in a class so that the simulator calls rather than inlines them
   class random_source;
@@ -393,6 +444,7 @@ module tb_qh_ingest;
       check();
       acm_step();
       sched_step();
+      decision_step();
       if (cur.port.wr) write_rejected = e_reject;
       in_flight = 0;
       ->edge_done;
@@ -429,8 +481,14 @@ module tb_qh_ingest;
       for (int s = 0; s < NumSlots; s++) m_tags[h][s] = '0;
     end
     for (int k = 0; k < 2; k++) rd_pipe_valid[k] = 0;
+    for (int h = 0; h < 2; h++) begin
+      for (int s = 0; s < NumSlots; s++) m_snap_id[h][s] = -1;
+    end
+    m_full_overruns = 0;
+    acm_seen = 0;
     e_valid = 0;
-    e_clip  = '0;
+    e_clip = '0;
+    e_capture = 0;
   endfunction
 
   function automatic void rebuild_slot_view();
@@ -481,6 +539,7 @@ module tb_qh_ingest;
     e_handover = 0;
     e_overrun = 0;
     e_clip = '0;
+    e_capture = 0;
 
     if (!cur.rst_n) begin
       model_reset();
@@ -627,6 +686,7 @@ module tb_qh_ingest;
         begun = 1;
       end else if (cur.busy) begin
         e_overrun = 1;
+        m_full_overruns++;
       end else begin
         e_handover = 1;
         e_half = m_cap_half;
@@ -634,7 +694,18 @@ module tb_qh_ingest;
           e_tags[s] = m_tags[m_cap_half][s];
           m_mask_start[s] = m_tags[m_cap_half][s].start;
           m_mask_close[s] = m_tags[m_cap_half][s].close;
+          acm_ids[s] = m_snap_id[m_cap_half][s];
         end
+        acm_seen = 1;
+        acm_handover_cycle = cycle_count;
+        if (m_full_overruns != 0) begin
+          n_overrun_handovers++;
+          for (int s = 0; s < NumSlots; s++) begin
+            if (acm_ids[s] >= 0 && decision_value.exists(acm_ids[s]) && decision_value[acm_ids[s]])
+              n_overrun_blanked++;
+          end
+        end
+        m_full_overruns = 0;
         m_acm_half = m_cap_half;
         m_cap_half = 1 - m_cap_half;
         begun = 1;
@@ -646,8 +717,9 @@ module tb_qh_ingest;
         end
         m_cap = Filling;
         for (int s = 0; s < NumSlots; s++) begin
-          m_tags[m_cap_half][s].valid   = 0;
+          m_tags[m_cap_half][s].valid = 0;
           m_tags[m_cap_half][s].clipped = 0;
+          m_snap_id[m_cap_half][s] = -1;
         end
         m_init_marks = 3;
         m_init_half  = m_cap_half;
@@ -661,7 +733,14 @@ module tb_qh_ingest;
     if (captured && e_hit) begin
       m_mem[m_cap_half][e_slot][e_beat] = cur.port.data;
       if (e_clip != 0) m_tags[m_cap_half][e_slot].clipped = 1;
-      if (e_beat == BeatsPerChannel - 1) m_tags[m_cap_half][e_slot].valid = 1;
+      if (e_beat == BeatsPerChannel - 1) begin
+        m_tags[m_cap_half][e_slot].valid = 1;
+        e_capture = 1;
+        e_capture_half = m_cap_half;
+        e_capture_id = m_next_id++;
+        capture_cycle[e_capture_id] = cycle_count;
+        m_snap_id[m_cap_half][e_slot] = e_capture_id;
+      end
     end
 
   endfunction
@@ -671,7 +750,7 @@ module tb_qh_ingest;
     if (!cur.rst_n) begin
       if (beat.valid || beat.abort || mark.boundary || mark.handover || snap.handover ||
           csr.boundary || csr.frame_err || csr.acm_overrun || csr.tbl_reject ||
-          slotmap.remap != 0 || s_axis_tready) begin
+          slotmap.remap != 0 || s_axis_tready || blank.capture) begin
         $fatal(1, "output active in reset");
       end
       return;
@@ -728,15 +807,33 @@ module tb_qh_ingest;
     if (e_handover) begin
       if (snap.half !== 1'(e_half)) $fatal(1, "cycle %0d: handover half", cycle_count);
       for (int s = 0; s < NumSlots; s++) begin
-        if (snap.tags[s] !== e_tags[s]) begin
-          $fatal(1, "cycle %0d: tag of slot %0d %h, expected %h", cycle_count, s, snap.tags[s],
-                 e_tags[s]);
-        end
         if (mark.carried_start[s] !== e_tags[s].start || mark.carried_close[s] !== e_tags[s].close) begin
           $fatal(1, "cycle %0d: carried marks of slot %0d", cycle_count, s);
         end
       end
     end
+    // the acm's tags in every cycle, with each decision shown from the cycle after it
+    if (acm_seen) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        snap_tag_t expected;
+        expected = e_tags[s];
+        expected.blanked = acm_blanked(s);
+        if (snap.tags[s] !== expected) begin
+          $fatal(1, "cycle %0d: tag of slot %0d %h, expected %h", cycle_count, s, snap.tags[s],
+                 expected);
+        end
+      end
+    end
+    if (blank.capture !== e_capture)
+      $fatal(1, "cycle %0d: capture %b, expected %b", cycle_count, blank.capture, e_capture);
+    if (e_capture && blank.capture_half !== 1'(e_capture_half))
+      $fatal(
+          1,
+          "cycle %0d: capture half %b, expected %0d",
+          cycle_count,
+          blank.capture_half,
+          e_capture_half
+      );
     if (csr.acm_overrun !== e_overrun)
       $fatal(1, "cycle %0d: overrun %b, expected %b", cycle_count, csr.acm_overrun, e_overrun);
     if (rd_pipe_valid[1] && snap.rd_data !== rd_pipe_data[1]) begin
@@ -755,6 +852,86 @@ module tb_qh_ingest;
     if (e_reject) n_rejects++;
     if (e_remap != 0) n_remaps++;
     if (rd_pipe_valid[1]) n_reads++;
+  endfunction
+
+  // blanked bit of the acm's half: the decision of the snapshot captured there, once given
+  function automatic bit acm_blanked(int slot);
+    int id;
+    id = acm_ids[slot];
+    if (id < 0 || !decision_cycle.exists(id)) return 0;
+    return decision_cycle[id] < cycle_count ? decision_value[id] : 0;
+  endfunction
+
+  // blank unit: answers each capture after 1 to 6 cycles, keeping capture order
+  function automatic void decision_step();
+    decision_t d;
+    int lo;
+    blank.decision = 1'b0;
+    blank.decision_half = 1'($urandom);
+    blank.decision_slot = slot_t'($urandom);
+    blank.decision_blanked = 1'($urandom);
+    if (!cur.rst_n) begin
+      n_reset_dropped += decision_q.size();
+      decision_q.delete();
+      decision_last_due = 0;
+      return;
+    end
+    if (e_capture && urange(0, 999) >= decision_skip_permille) begin
+      lo = decision_last_due + 1 - cycle_count;
+      if (lo < decision_min_delay) lo = decision_min_delay;
+      if (lo > decision_max_delay)
+        $fatal(
+            1,
+            "cycle %0d: no cycle left for a decision, last due %0d, delays %0d to %0d",
+            cycle_count,
+            decision_last_due,
+            decision_min_delay,
+            decision_max_delay
+        );
+      d.id   = e_capture_id;
+      d.half = e_capture_half;
+      d.slot = e_slot;
+      case (decision_mode)
+        ValueSet: d.blanked = 1'b1;
+        ValueClear: d.blanked = 1'b0;
+        ValueAlternate: d.blanked = d.id % 2 == 1;
+        default: d.blanked = urange(0, 1);
+      endcase
+      d.due = cycle_count + urange(lo, decision_max_delay);
+      decision_value[d.id] = d.blanked;
+      decision_last_due = d.due;
+      decision_q.push_back(d);
+    end
+    if (decision_q.size() != 0 && decision_q[0].due == cycle_count) begin
+      d = decision_q.pop_front();
+      blank.decision = 1'b1;
+      blank.decision_half = 1'(d.half);
+      blank.decision_slot = slot_t'(d.slot);
+      blank.decision_blanked = d.blanked;
+      decision_cycle[d.id] = cycle_count;
+      n_decisions++;
+      if (d.blanked) n_blanked++;
+      if (acm_seen && d.half == m_acm_half && acm_ids[d.slot] == d.id) begin
+        if (cycle_count >= acm_handover_cycle) begin
+          n_late_decisions++;
+          if (d.blanked) n_late_blanked++;
+          if (cycle_count - acm_handover_cycle > n_late_max)
+            n_late_max = cycle_count - acm_handover_cycle;
+        end
+      end else if (m_snap_id[d.half][d.slot] != d.id) begin
+        // a capture restarted in its half after its beat 3
+        if (m_snap_id[d.half][d.slot] >= 0 && capture_cycle[m_snap_id[d.half][d.slot]] < cycle_count)
+          n_stale_over_new++;
+        else n_stale_dropped++;
+      end
+    end
+    // the acm issues its first row no earlier than 8 cycles after the hand-over
+    if (acm_seen && cycle_count == acm_handover_cycle + 7) begin
+      foreach (decision_q[k]) begin
+        if (decision_q[k].half == m_acm_half && acm_ids[decision_q[k].slot] == decision_q[k].id)
+          $fatal(1, "cycle %0d: decision of slot %0d still due", cycle_count, decision_q[k].slot);
+      end
+    end
   endfunction
 
   // acm: takes a handed-over half, reads its valid slots, holds it a while
@@ -910,6 +1087,21 @@ module tb_qh_ingest;
     table_write(to, 1'b1, slot, 0);
   endtask
 
+  // map a channel to a slot in the shadow, unmapping the slot's channel first
+  task automatic map_channel(int channel, int slot);
+    for (int c = 0; c < NumChannels; c++) begin
+      if (c != channel && m_shadow[c].map && m_shadow[c].slot == slot) table_write(c, 1'b0, 0, 0);
+    end
+    table_write(channel, 1'b1, slot, 0);
+  endtask
+
+  // new delays apply once every decision on its way has been given
+  task automatic decision_delay(int min_delay, int max_delay);
+    while (decision_q.size() != 0) @(edge_done);
+    decision_min_delay = min_delay;
+    decision_max_delay = max_delay;
+  endtask
+
   // commit placed at an offset from the cycle that accepts the next sos
   task automatic commit_at_offset(int offset);
     int sos_index;
@@ -989,6 +1181,14 @@ module tb_qh_ingest;
     mark.close = '0;
     mark.start_new = '0;
     mark.close_new = '0;
+    blank.decision = 1'b0;
+    blank.decision_half = 1'b0;
+    blank.decision_slot = '0;
+    blank.decision_blanked = 1'b0;
+    decision_delay(1, 6);
+    decision_skip_permille = 0;
+    decision_mode = ValueRandom;
+    decision_last_due = 0;
     gap_mode = 0;
     random_source::clip_permille = 4;
     random_csr = 0;
@@ -1074,6 +1274,81 @@ module tb_qh_ingest;
     drain();
     if (n_overruns == 0) $fatal(1, "no overrun seen");
 
+    // blank_last_channel_peak: channel 255 decided after the hand-over, at each delay
+    map_channel(255, 31);
+    map_channel(0, 7);
+    table_commit();
+    acm_hold_min = 0;
+    acm_hold_max = 50;
+    gap_mode = 0;
+    for (int delay = 1; delay <= 6; delay++) begin
+      decision_delay(delay, delay);
+      push_spectrum(KindClean, 0);
+      push_spectrum(KindClean, 0);
+      drain();
+    end
+    decision_delay(1, 6);
+    for (int n = 0; n < 4; n++) push_spectrum(KindClean, 0);
+    drain();
+    if (n_late_max != 5) $fatal(1, "latest decision %0d cycles after its hand-over", n_late_max);
+
+    // blank_restart: a restart right after a captured beat 3, at each delay
+    map_channel(8, 8);
+    table_commit();
+    for (int delay = 1; delay <= 6; delay++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        decision_delay(delay, delay);
+        decision_mode = mode == 0 ? ValueSet : ValueAlternate;
+        push_spectrum(KindClean, 0);
+        push_spectrum(KindEarly, BeatsPerChannel);
+        push_spectrum(KindEarly, BeatsPerChannel * 9);
+        push_spectrum(KindClean, 0);
+        drain();
+      end
+    end
+    if (n_stale_over_new == 0) $fatal(1, "no decision after the new capture of its slot");
+
+    // blank_restart_unmapped: the restart's boundary unmaps the restarted channel
+    for (int delay = 1; delay <= 6; delay++) begin
+      int early;
+      map_channel(0, 7);
+      table_commit();
+      decision_delay(delay, delay);
+      decision_mode = ValueSet;
+      push_spectrum(KindClean, 0);
+      early = stim_q.size();
+      push_spectrum(KindEarly, BeatsPerChannel);
+      stim_q[early+1].port.wr = 1'b1;
+      stim_q[early+1].port.wr_channel = 0;
+      stim_q[early+1].port.wr_map = 1'b0;
+      stim_q[early+2].port.commit = 1'b1;
+      push_spectrum(KindClean, 0);
+      push_spectrum(KindClean, 0);
+      drain();
+      if (m_active[0].map) $fatal(1, "channel 0 still mapped");
+    end
+    map_channel(0, 7);
+    table_commit();
+    decision_delay(1, 6);
+
+    // blank_across_overrun: a blanked spectrum waits through overruns, then quiet ones
+    acm_hold_min = 2500;
+    acm_hold_max = 4000;
+    begin
+      int overruns_before;
+      int blanked_before;
+      overruns_before = n_overruns;
+      blanked_before  = n_overrun_blanked;
+      for (int n = 0; n < 12; n++) begin
+        decision_mode = n % 3 == 0 ? ValueSet : ValueClear;
+        push_spectrum(KindClean, 0);
+        drain();
+      end
+      if (n_overruns == overruns_before || n_overrun_blanked == blanked_before)
+        $fatal(1, "no blanked half handed over after an overrun");
+    end
+    decision_mode = ValueRandom;
+
     // random spectra with table traffic
     acm_hold_min = 20;
     acm_hold_max = 2000;
@@ -1090,7 +1365,26 @@ module tb_qh_ingest;
     drain();
     for (int c = 0; c < 64; c++) table_write(c, 1'b1, c % NumSlots, -1);
     table_commit();
+    decision_skip_permille = 100;
     random_spectra(NumRandomSpectra / 2);
+    push_idle(10);
+    drain();
+
+    // blank_reset: reset with a decision on its way
+    random_csr = 0;
+    map_channel(7, 7);
+    table_commit();
+    acm_hold_min = 0;
+    acm_hold_max = 50;
+    gap_mode = 0;
+    decision_delay(6, 6);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindClean, 0);
+    push_spectrum(KindEarly, BeatsPerChannel * 8);
+    do_reset(2);
+    if (n_reset_dropped == 0) $fatal(1, "no decision cut by reset");
+    push_garbage(20);
+    push_spectrum(KindClean, 0);
     push_idle(10);
     drain();
 
@@ -1103,9 +1397,17 @@ module tb_qh_ingest;
     $display("channel errors between spectra %0d, cycles %0d, record captures %0d",
              n_channel_err_idle, cycle_count, n_captures);
     $display("carried marks set again at their hand-over and kept %0d", n_renewed);
+    $display("decisions %0d, blanked %0d; after the hand-over %0d, blanked %0d, latest %0d cycles",
+             n_decisions, n_blanked, n_late_decisions, n_late_blanked, n_late_max);
+    $display("decisions of a restarted capture: dropped %0d, after the new capture %0d",
+             n_stale_dropped, n_stale_over_new);
+    $display("decisions cut by reset %0d, hand-overs after an overrun %0d with %0d blanked tags",
+             n_reset_dropped, n_overrun_handovers, n_overrun_blanked);
     if (n_err[1] == 0 || n_err[2] == 0 || n_err[3] == 0 || n_early_channel_edge == 0 ||
         n_handovers < 10 || n_overruns == 0 || n_rejects == 0 || n_clear_hits == 0 ||
-        n_reads == 0 || n_channel_err_idle == 0 || n_captures == 0 || n_renewed == 0) begin
+        n_reads == 0 || n_channel_err_idle == 0 || n_captures == 0 || n_renewed == 0 ||
+        n_late_blanked == 0 || n_stale_dropped == 0 || n_stale_over_new == 0 ||
+        n_reset_dropped == 0 || n_overrun_blanked == 0) begin
       $fatal(1, "scenario coverage incomplete");
     end
     $display("TEST PASSED");
