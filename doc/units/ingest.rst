@@ -7,7 +7,9 @@ accepted, with the slot that the active channel-to-slot table gives its
 channel. It owns the slot table (active and shadow copies with their
 slot-to-channel maps and the slot generations), the 32 clip counters, and the
 snapshot capture into two halves with their per-slot tags, which it hands to
-the ACM at spectrum boundaries. ``s_axis_tready`` equals ``rst_n``, so the
+the ACM at spectrum boundaries. It reports every captured snapshot to
+``qh_blank`` and stores the blank decision that comes back in the snapshot's
+tag. ``s_axis_tready`` equals ``rst_n``, so the
 input is never throttled, and every part of the unit runs at one beat a cycle
 in any input pattern.
 
@@ -33,6 +35,7 @@ port              modport or direction         use
 ``mark``          ``qh_mark_if.ingest``        pending and new marks in, boundary and
                                                carried marks out
 ``snap``          ``qh_snap_if.ingest``        half hand-over, ``busy``, snapshot reads
+``blank``         ``qh_blank_if.ingest``       captured snapshots out, blank decisions in
 ``csr``           ``qh_ingest_csr_if.ingest``  table access, clip counters, events
 ================= ============================ ===========================================
 
@@ -41,7 +44,8 @@ Timing
 
 Cycle A is the cycle in which a beat is accepted (``s_axis_tvalid`` high with
 ``rst_n`` high). Every output other than ``s_axis_tready`` comes from flops,
-``snap.tags`` and the carried marks through a select by the ``snap.half`` flop.
+``snap.tags`` and the carried marks through a select by the ``snap.half`` flop
+and ``blank.capture`` through an AND of the capture write and the beat index.
 The valid and pulse outputs are also ANDed with ``rst_n`` so that they are low
 from the first cycle of reset, before the flops have seen a clock edge.
 
@@ -58,6 +62,7 @@ new slot map, generations and ``slotmap.remap``  A + 1, with the sos beat
 ``snap.busy`` sampled for the hand-over decision A
 pending and new marks sampled                    A + 2, the cycle after ``mark.boundary``
 beat written into the capture half               A + 1
+``blank.capture`` and ``blank.capture_half``     A + 1, with beat 3 of a mapped channel
 clip counter incremented                         end of A + 2
 ================================================ =========================================
 
@@ -216,25 +221,58 @@ discarded and the marks it held were never carried. A full half is not affected
 by framing errors. Overrun is therefore counted at every boundary that finds
 the ACM holding one half and the other full.
 
-When a capture begins, the valid and clipped bits of its half are cleared at
-the boundary. In the cycle after ``mark.boundary`` the start and close bits
-take ``mark.start`` and ``mark.close`` and the gen field takes ``slotmap.gen``.
-If a half was handed over at that boundary, the marks it carried are masked
-out, because sched clears them only in response to ``mark.handover`` and no
-mark may act twice. A carried mark that ``mark.start_new`` or
-``mark.close_new`` shows in that cycle is not masked, because sched set it
-again at the boundary and it belongs to the new capture. This happens when the
-schedule restarts at the boundary after the one that set slot 0's start. As the
-beats are written, a slot's clipped bit is set if any of its four beats had a
-full-scale sample, and its valid bit is set with beat 3. A full half has the
-valid bit of exactly the slots that were mapped for its spectrum.
+When a capture begins, the valid, clipped and blanked bits of its half are
+cleared at the boundary. In the cycle after ``mark.boundary`` the start and
+close bits take ``mark.start`` and ``mark.close`` and the gen field takes
+``slotmap.gen``. If a half was handed over at that boundary, the marks it
+carried are masked out, because sched clears them only in response to
+``mark.handover`` and no mark may act twice. A carried mark that
+``mark.start_new`` or ``mark.close_new`` shows in that cycle is not masked,
+because sched set it again at the boundary and it belongs to the new capture.
+This happens when the schedule restarts at the boundary after the one that set
+slot 0's start. As the beats are written, a slot's clipped bit is set if any of
+its four beats had a full-scale sample, and its valid bit is set with beat 3. A
+full half has the valid bit of exactly the slots that were mapped for its
+spectrum.
 
 ``snap.handover`` and ``mark.handover`` pulse together in the cycle of the sos
 beat. ``snap.half`` is a flop that names the half last handed over, and
 ``snap.tags``, ``mark.carried_start`` and ``mark.carried_close`` are read from
 that half's tags. They are valid in the hand-over cycle and stay unchanged
-while the ACM holds the half. Halves are handed over alternately, starting with
-half 0 after reset.
+while the ACM holds the half, except for blanked bits set by decisions that
+arrive after the hand-over (section Blanked tag). Halves are handed over
+alternately, starting with half 0 after reset.
+
+Blanked tag
+-----------
+
+In the cycle in which beat 3 of a mapped channel is presented,
+``blank.capture`` is high if that beat sets the slot's valid bit, and
+``blank.capture_half`` names the half it is written into. Both are taken from
+the capture write of that beat, so a snapshot of a spectrum lost to an ACM
+overrun has ``blank.capture`` low. ``qh_blank`` answers a captured snapshot 1
+to 6 cycles later with ``blank.decision``, the half and slot, and
+``blank.decision_blanked``, which is written into the blanked bit of that tag
+at the end of the decision's cycle D. ``snap.tags`` shows it from D + 1.
+Because the half travels with the decision, the decision for channel 255 at one
+beat a cycle can land in the half already handed to the ACM, up to 5 cycles
+after the hand-over, and the ACM reads a blanked bit no earlier than 8 cycles
+after it. A full half that waits through an overrun gets no decision of the
+uncaptured spectrum.
+
+A decision is written only if the valid bit of its tag is set. A valid bit
+stays set until a capture begins again in its half, which within 6 cycles of
+beat 3 happens only when a framing error restarts the capture in the same
+half. A decision that arrives after such a restart belongs to the discarded
+capture. It is dropped if the slot has not been captured again, and also if
+the restart's clear falls in the decision's cycle, because the clear wins. An
+early sos right after channel 0 brings channel 0 back 4 cycles later, so the
+old decision can also arrive after the slot's new beat 3. It is then written,
+and the new snapshot's own decision overwrites it, which requires
+``qh_blank`` to answer in the order of the captures. The blanked bit of a slot
+therefore ends as the decision of the snapshot that holds the slot, and is 0
+wherever the valid bit is clear. With no decision blanked, every tag and
+output is as in release 1.0.
 
 Snapshot read port
 ------------------
@@ -244,9 +282,9 @@ The ACM reads the half named by ``snap.half``. ``rd_en`` with ``rd_slot`` and
 the RAM reads in R + 1 and the data is registered for R + 2. ``rd_data`` holds
 until the next read returns. The ACM may read from the hand-over cycle until
 the last cycle in which ``busy`` is high, and must raise ``busy`` no later than
-the cycle after ``snap.handover``. Ingest never writes the half the ACM holds,
-because it captures into that half only after a boundary that sampled ``busy``
-low.
+the cycle after ``snap.handover``. Ingest never writes the RAM of the half the
+ACM holds, because it captures into that half only after a boundary that
+sampled ``busy`` low.
 
 Reset
 -----
@@ -254,10 +292,10 @@ Reset
 Reset clears the frame state (out of sync), both table copies and slot maps
 (all unmapped), the pending bit, the generations, the clip counters, the
 capture state (idle, capture half 0), ``snap.half``, the tags of both halves
-and every pulse register. Beat data, the read data register and the RAM
-contents are not reset. A beat accepted in the first cycle after reset is
-classified normally, so it starts a spectrum only if it is an sos with
-channel 0.
+and every pulse register. A decision during reset is ignored. Beat data, the
+read data register and the RAM contents are not reset. A beat accepted in the
+first cycle after reset is classified normally, so it starts a spectrum only if
+it is an sos with channel 0.
 
 Storage
 -------
@@ -269,7 +307,7 @@ snapshot halves              2 ``qh_ram_1rw``, 128 x 128 32,768
 active and shadow table      2 x 256 x 6, flops          3,072
 slot maps                    2 x 32 x 9, flops           576
 generations                  32 x 8, flops               256
-tags                         2 x 32 x 12, flops          768
+tags                         2 x 32 x 13, flops          832
 clip counters                32 x 32, flops              1,024
 clip counter copy            32 x 32, flops              1,024
 ============================ =========================== ==========
@@ -281,7 +319,9 @@ Assertions
 
 ``qh_ingest_checker`` is bound into every ``qh_ingest`` by
 ``rtl/qh_ingest_bind.sv``. It reads the unit's ports and, by hierarchical
-reference, the capture write enable and half and the clip counters.
+reference, the capture write enable, half and start, the tags of both halves
+and the clip counters. It keeps every snapshot reported on ``blank.capture``
+for 6 cycles, and a decision answers the oldest one of its half and slot.
 
 =========================== ========================================================
 property                    rule
@@ -316,6 +356,21 @@ a_overrun_at_boundary       overrun only with a boundary
 a_overrun_or_handover       never overrun and hand-over together
 a_held_half_untouched       no capture write into the half the ACM holds
 a_read_while_held           ACM reads only while it holds its half
+a_capture_at_beat3          ``blank.capture`` only with a presented beat 3 of a
+                            mapped channel
+a_capture_is_write          ``blank.capture`` exactly with the capture write of a
+                            beat 3
+a_capture_half              ``blank.capture_half`` is the capture half
+a_capture_sets_valid        a reported capture has its valid bit set in the next
+                            cycle
+a_decision_awaited          a decision names a slot reported 1 to 6 cycles earlier
+                            and not yet answered
+a_decision_own_half         a decision names the half that snapshot was reported in
+a_decision_before_acm_read  a decision into the ACM's half comes less than 8 cycles
+                            after the hand-over
+a_decision_shown            a decision on a valid tag, with no capture beginning in
+                            its half, shows in the next cycle
+a_blanked_only_valid        a blanked bit is set only on a valid tag
 a_clip_steps_by_one         a counter not being cleared holds or steps by one
 a_clip_saturates            a saturated counter not being cleared holds
 a_clip_clear                a cleared counter reads 0 or 1
@@ -329,8 +384,9 @@ emulates the ACM and the mark side of sched, and compares every output in every
 cycle against its own model. The model keeps the framing state as a position
 counter, the tables indexed by channel only (slot maps, conflicts and remaps
 are found by search), the clip counters and their record copy, which it checks
-after random capture strobes, the capture state and a copy of every captured
-beat taken from the input stream. The emulated ACM raises ``busy`` zero to two
+after random capture strobes, the capture state, a copy of every captured
+beat taken from the input stream and the snapshot that holds each slot of each
+half. The emulated ACM raises ``busy`` zero to two
 cycles after each hand-over, reads every beat of every valid slot in random
 order and pace, checks the data against the model, and holds the half for a
 random time, long enough in some phases to cause overruns. The emulated sched
@@ -339,7 +395,13 @@ sets random marks and clears carried marks one or two cycles after
 hand-over in four it sets some of the carried marks again in the cycle in which
 sched sets the marks of that boundary, and shows them as new. A set wins over a
 clear, and the bench requires at least one such mark to be kept by the new
-capture. Seeds are fixed, and the design starts from a random state.
+capture. A behavioural blank unit answers every capture that the model
+expects on ``blank.capture`` after 1 to 6 cycles, in the order of the
+captures, with a random blanked value unless a phase sets the values. From
+the first hand-over after reset the bench checks ``snap.tags`` in every cycle,
+with the blanked bit of each slot equal to the decision of the snapshot that
+holds it from the cycle after that decision, and 0 before it. Seeds are
+fixed, and the design starts from a random state.
 
 =========================== =========================================================
 phase                       content
@@ -361,17 +423,34 @@ framing errors              at one beat a cycle: sos on a nonzero channel betwee
 hand-over                   spectra at one beat a cycle with a fast ACM
 overrun                     the ACM holding 2,500 to 4,000 cycles over 12 spectra
                             with an abort and a channel error among them
+blank_last_channel_peak     channel 255 mapped, spectra at one beat a cycle with
+                            every decision delay from 1 to 6 cycles, so that its
+                            decision comes up to 5 cycles after the hand-over
+blank_restart               an early sos right after beat 3 of channel 0 and of
+                            channel 8 at one beat a cycle, at every delay, with all
+                            values set and with values alternating between the old
+                            and the new snapshot of a slot
+blank_restart_unmapped      the same restart after channel 0, whose boundary unmaps
+                            channel 0, at every delay with all values set
+blank_across_overrun        the ACM holding 2,500 to 4,000 cycles while every third
+                            spectrum has every value set and the others none
 random                      70 spectra with random gaps, error kinds and positions,
-                            random table writes and commits
+                            random table writes and commits, with one capture in
+                            ten left without a decision in the second half
 reset in traffic            reset in the middle of a spectrum, then garbage and
                             resynchronization
+blank_reset                 reset right after a captured beat 3, with its decision
+                            still 6 cycles away
 =========================== =========================================================
 
 Clip clears are issued at random and also, a third of the time, for an input
 whose counter is incremented in the same cycle. The test ends with a coverage
 check that every error kind, an early sos on a channel edge, at least ten
 hand-overs, an overrun, a rejected write, a clear on an event and a channel
-error between spectra were seen.
+error between spectra were seen, and that a blanked decision came after its
+hand-over, a decision of a restarted capture was dropped and one came after
+the new capture of its slot, a decision was cut by reset, and a half with
+blanked tags was handed over after an overrun.
 
 ``make build/unit/ingest/passed`` builds and runs it with the assertions on
 and a random initial state. ``+seed=N`` on the binary replaces the fixed stimulus
