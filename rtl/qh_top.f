@@ -37,6 +37,9 @@ rtl/qh_ingest_table.sv
 rtl/qh_ingest_clip.sv
 rtl/qh_ingest_capture.sv
 rtl/qh_ingest.sv
+rtl/qh_blank_snap.sv
+rtl/qh_blank_detect.sv
+rtl/qh_blank.sv
 rtl/qh_bf_delay.sv
 rtl/qh_bf_cmac.sv
 rtl/qh_bf_tree.sv
