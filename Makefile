@@ -244,7 +244,7 @@ $(COVER)/unit/%/coverage.dat: FORCE
 # formal: small instances under SymbiYosys, one directory per task
 # longest first, because make -j starts them in this order
 FORMAL_RUNS := dma_export:axi dma_export:progress fifo:ram wstore_bank:prove dma_export:progress_cover \
-  fifo:flops dma_export:cover wstore_bank:cover fifo:cover
+  fifo:flops blank:cover dma_export:cover wstore_bank:cover fifo:cover blank:prove
 FORMAL_TIMEOUT ?= 900
 
 FORMAL_VERDICTS := $(foreach run,$(FORMAL_RUNS),$(COVER)/formal/$(subst :,-,$(run)).verdict)

@@ -4,6 +4,8 @@ rtl/qh_bf_bind.sv
 rtl/qh_bf_checker.sv
 rtl/qh_bfp_bind.sv
 rtl/qh_bfp_checker.sv
+rtl/qh_blank_bind.sv
+rtl/qh_blank_checker.sv
 rtl/qh_dma_bind.sv
 rtl/qh_dma_checker.sv
 rtl/qh_fifo_bind.sv
