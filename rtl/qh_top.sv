@@ -106,6 +106,8 @@ module qh_top
   qh_sched_csr_if sched_csr ();
   qh_solver_csr_if solver_csr ();
   qh_dma_csr_if dma_csr ();
+  qh_blank_if blank_tags ();
+  qh_blank_csr_if blank_csr ();
 
   // beam path
   qh_ingest u_ingest (
@@ -119,7 +121,17 @@ module qh_top
       .slotmap      (slotmap),
       .mark         (mark),
       .snap         (snap),
+      .blank        (blank_tags),
       .csr          (ingest_csr)
+  );
+
+  qh_blank u_blank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .beat   (beat_stream),
+      .slotmap(slotmap),
+      .blank  (blank_tags),
+      .csr    (blank_csr)
   );
 
   qh_bf u_bf (
@@ -284,6 +296,7 @@ module qh_top
       .sched_csr     (sched_csr),
       .solver_csr    (solver_csr),
       .dma_csr       (dma_csr),
+      .blank_csr     (blank_csr),
       .wstore_rd     (wstore_rd),
       .qstore_rd     (qstore_rd)
   );
