@@ -7,11 +7,27 @@ module tb_qh_blank;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned MappedChannels = 48;
   localparam longint KeptMax = 1 << 15;
+  localparam int BurstThreshold[4] = '{'h40, 'h40, 'h80, 'h80};
+  localparam int BurstCount[4] = '{7, 5, 96, 13};
 
   typedef enum int {
     EventBlanked,
     EventReseed
   } event_e;
+
+  typedef enum int {
+    StepDisabled,
+    StepSeeded,
+    StepKept,
+    StepBlanked,
+    StepReseeded
+  } step_e;
+
+  typedef enum int {
+    SeedOnEnable,
+    SeedOnRemap,
+    SeedOnReseed
+  } seed_kind_e;
 
   typedef enum int {
     EndComplete,
@@ -82,6 +98,7 @@ module tb_qh_blank;
   int m_run[NumSlots];
   bit m_seeded[NumSlots];
   blank_cfg_t m_spec_cfg;
+  step_e m_step[NumSlots];
 
   // reference framing of the snapshot in progress
   bit m_open;
@@ -114,6 +131,7 @@ module tb_qh_blank;
   int n_zero_power;
   int n_full_power;
   int n_compare;
+  int n_seed_on_burst;
   int latency_min;
   int latency_max;
   longint last_end[NumSlots];
@@ -163,13 +181,16 @@ module tb_qh_blank;
     if (power == 0) n_zero_power++;
     if (power == longint'(1) << 20) n_full_power++;
     if (now - last_end[s] == 4) n_forward++;
-    last_end[s]  = now;
+    last_end[s] = now;
     last_any_end = now;
+    m_step[s] = StepKept;
     if (!cfg.enable) begin
       n_disabled++;
+      m_step[s] = StepDisabled;
     end else if (!m_seeded[s]) begin
       seed_detector(s, power);
       n_seed++;
+      m_step[s] = StepSeeded;
     end else begin
       longint product = longint'(cfg.threshold) * (m_mean[s] >> (BlankMeanWidth - 24));
       bit above_mean = (power << 7) > product;
@@ -180,8 +201,10 @@ module tb_qh_blank;
         seed_detector(s, power);
         reseeded = 1;
         n_reseed++;
+        m_step[s] = StepReseeded;
       end else if (candidate) begin
-        blanked = 1;
+        blanked   = 1;
+        m_step[s] = StepBlanked;
         if (detect) n_blank_detect++;
         else n_blank_hold++;
         m_hold[s] = detect ? int'(cfg.hold) : m_hold[s] - 1;
@@ -357,6 +380,8 @@ module tb_qh_blank;
   int capture_percent;
   int cfg_write_percent;
   int last_done_slot;
+  bit force_data;
+  sample_t forced_sample;
 
   function automatic drive_t quiet();
     drive_t d;
@@ -493,6 +518,7 @@ module tb_qh_blank;
     if (s >= 0) begin
       if (beat_index == 0) next_amplitude(s);
       d.data = random_data(snap_amplitude[s], snap_full[s]);
+      if (force_data) d.data = {InputsPerBeat{forced_sample}};
       if (beat_index == BeatsPerChannel - 1) begin
         d.capture = pick(capture_percent);
         d.capture_half = half;
@@ -569,6 +595,57 @@ module tb_qh_blank;
       spectrum(1, beats, EndEarlySos, remap, 1'b0);
       if (spread) repeat ($urandom_range(3)) tick(quiet());
     end
+  endtask
+
+  // one snapshot of the slot on channel 0 with every sample equal to value
+  task automatic fixed_snapshot(sample_t value, logic [NumSlots-1:0] remap);
+    force_data = 1;
+    forced_sample = value;
+    spectrum(1, 0, EndEarlySos, remap, 1'b0);
+    force_data = 0;
+  endtask
+
+  // A seed taken on a burst of power r S, then `kept` snapshots at the steady
+  // power S, then the same burst again, which must be detected exactly when
+  // `kept` reaches the count of the specification's table (section False
+  // blanking and detection limit). A detection blanks the burst, or re-seeds
+  // on it when L is 0. The snapshots are listed first and sent by one loop.
+  task automatic seed_on_burst(seed_kind_e kind, int threshold, int shift, sample_t steady,
+                               sample_t burst, int kept, int count);
+    int s = table_slot[0];
+    sample_t values[$];
+    int burst_index;
+    step_e want;
+    cfg_live = '{
+        enable: 1'b1,
+        threshold: 8'(threshold),
+        shift: 4'(shift),
+        hold: 4'd0,
+        run_limit: kind == SeedOnReseed ? 8'd0 : 8'd8,
+        floor: '0
+    };
+    if (kind == SeedOnReseed) repeat (3) values.push_back(steady);
+    if (kind == SeedOnEnable) values.push_back(steady);
+    burst_index = values.size();
+    values.push_back(burst);
+    repeat (kept) values.push_back(steady);
+    values.push_back(burst);
+    for (int n = 0; n < values.size(); n++) begin
+      logic [NumSlots-1:0] remap = '0;
+      // the re-seed case starts from a detector seeded on the steady power
+      if (n == (kind == SeedOnRemap ? burst_index : 0)) remap[s] = kind != SeedOnEnable;
+      if (kind == SeedOnEnable) cfg_live.enable = n >= burst_index;
+      fixed_snapshot(values[n], remap);
+      if (n == burst_index && m_step[s] != (kind == SeedOnReseed ? StepReseeded : StepSeeded)) begin
+        $fatal(1, "%s: no seed on the burst", kind.name());
+      end
+    end
+    want = kept < count ? StepKept : (kind == SeedOnReseed ? StepReseeded : StepBlanked);
+    if (m_step[s] != want) begin
+      $fatal(1, "%s, T 0x%0h, a %0d, %0d kept snapshots: second burst %s, expected %s",
+             kind.name(), threshold, shift, kept, m_step[s].name(), want.name());
+    end
+    n_seed_on_burst++;
   endtask
 
   initial begin
@@ -650,6 +727,19 @@ module tb_qh_blank;
     restarts(int'(KeptMax) + 100, 0, 0, 0, 0);
     drain_and_compare();
 
+    // seeds on a burst, with the counts of the specification's table for
+    // T 4 and 8 and r = 10 (steady 3+1j, burst 10) or 100 (steady 12, burst 120)
+    for (int n = 0; n < 48; n++) begin
+      int row;
+      int kept;
+      row  = n % 4;
+      kept = BurstCount[row] - (n / 4) % 2;
+      seed_on_burst(seed_kind_e'(n / 16), BurstThreshold[row], (n / 8) % 2 ? 15 : 7, row % 2 ?
+                    '{re: 12, im: 0} : '{re: 3, im: 1}, row % 2 ? '{re: 120, im: 0} :
+                    '{re: 10, im: 0}, kept, BurstCount[row]);
+    end
+    drain_and_compare();
+
     // the last channel of a whole spectrum at one beat a cycle
     repeat (4) spectrum(NumChannels, 0, EndComplete, '0, 1'b1);
     drain_and_compare();
@@ -700,10 +790,11 @@ module tb_qh_blank;
         n_forward, n_remap_in_flight, n_enable_in_flight, n_param_in_flight);
     $display("decisions %0d, latency %0d to %0d cycles, resets %0d, state compares %0d",
              n_decision, latency_min, latency_max, n_reset, n_compare);
+    $display("seeds on a burst against the specification's counts %0d", n_seed_on_burst);
     if (n_seed == 0 || n_keep == 0 || n_disabled == 0 || n_blank_detect == 0 || n_blank_hold == 0 ||
         n_blank_uncaptured == 0 || n_reseed == 0 || n_floor == 0 || n_kept_max == 0 || n_zero_power == 0 ||
         n_full_power == 0 || n_forward == 0 || n_remap_in_flight == 0 || n_enable_in_flight == 0 ||
-        n_param_in_flight == 0 || n_reset < 2) begin
+        n_param_in_flight == 0 || n_reset < 2 || n_seed_on_burst != 48) begin
       $fatal(1, "coverage short");
     end
     $display("TEST PASSED");
