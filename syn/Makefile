@@ -4,7 +4,7 @@ SHELL := /bin/bash
 REPO_ROOT := $(abspath ..)
 WORK ?= $(REPO_ROOT)/build/syn
 UNIT ?= bf
-PNR_UNITS ?= sched dma bfp mgs proj_reduced ingest_reduced \
+PNR_UNITS ?= sched dma bfp mgs blank proj_reduced ingest_reduced \
              regs_control regs_results \
              bf_cmac bf_tree bf_acc bf_scale bf_out \
              acm_ctrl acm_rdport acm_load acm_entry \
