@@ -98,8 +98,8 @@ status       ``hit``, ``waived:`` and the reason from the waiver file, or
 
 A count is a number of cycles and not of events, so a condition that lasts,
 such as a commit pending while a refused spectrum is discarded, adds one for
-every cycle. The unit file lists bind the ACM, BF, ingest and solver checkers
-as well, so their points also count in the unit testbenches. The points of
+every cycle. The unit file lists bind the ACM, BF, blanking, ingest and
+solver checkers as well, so their points also count in the unit testbenches. The points of
 ``qh_top_checker`` count in the top-level tests alone.
 
 ``dv/coverage/cover_waivers.txt`` lists the points that may stay unhit, one a
@@ -122,10 +122,11 @@ checker               points waived as unreachable
 ===================== ====== =====================
 ``qh_acm_checker``    4      0
 ``qh_bf_checker``     1      0
+``qh_blank_checker``  10     0
 ``qh_ingest_checker`` 12     3
 ``qh_mgs_checker``    11     0
 ``qh_top_checker``    61     0
-total                 89     3
+total                 99     3
 ===================== ====== =====================
 
 Formal verification
@@ -139,8 +140,8 @@ the properties are immediate assertions in a formal-only wrapper
 (``dv/formal/qh_*_formal.sv``). Every wrapper holds the design in reset in the
 first cycle and leaves reset free afterwards, so a reset in mid-operation is
 part of every proof. Every proof is unbounded. Proofs run with ``abc pdr``,
-except the ``progress`` task of ``qh_dma_export``, which is a k-induction with
-``smtbmc yices``. Cover tasks run with ``smtbmc yices`` and show that the
+except the ``progress`` task of ``qh_dma_export`` and the ``prove`` task of
+``qh_blank``, which are k-inductions with ``smtbmc yices``. Cover tasks run with ``smtbmc yices`` and show that the
 checked case is reachable, as a guard against an over-constrained environment.
 
 Times are wall-clock times from one run of ``make formal`` on an 8-core
@@ -220,6 +221,18 @@ cover at step 3 in 4 s, and the table keeps the times of the full run.
      - smtbmc yices
      - reached at step 21 of 40, both covers
      - 9 s
+   * - ``qh_blank.sby``
+     - ``prove``
+     - 2 detectors, data path cut
+     - smtbmc yices, k-induction, depth 12
+     - proved, unbounded
+     - 2 s
+   * - ``qh_blank.sby``
+     - ``cover``
+     - 2 detectors
+     - smtbmc yices
+     - reached at step 18 of 40, both covers
+     - 25 s
 
 The first version of the flow, which ran the tasks one after another, took
 10 min 14 s in all.
@@ -358,6 +371,43 @@ the statistics reader. With them the induction closes at about 34 steps, a
 number that grows with ``WaitLimit``. The task also passed in single runs of
 ``sby`` at ``WaitLimit`` 4 and 8, with depths of 14 and 22.
 
+``qh_blank``
+~~~~~~~~~~~~
+
+The wrapper runs the whole unit with two detectors (``Slots`` = 2, so slot s
+uses detector s mod 2). The beat stream, the sample data, the register values,
+``remap`` and the capture inputs are free, with no assumption but reset in the
+first cycle, so malformed streams and remaps away from an sos beat are part of
+the proof. The wrapper frames the snapshots of the stream itself, carries each
+one's detector, enable and run limit to its decision cycle, and counts the
+blanked snapshots of each detector in a row, restarting the count at every
+other snapshot of the detector and at every boundary that unseeds it. It
+proves that every ``blanked`` event belongs to a snapshot with blanking
+enabled (``a_blanked_due``) and that a snapshot is blanked only while that
+count is below its own run limit (``a_run_limit``), so no run of blanked
+snapshots outlasts L.
+
+For the proof the detection result, the snapshot power and the updated mean
+are cut into free values (``cutpoint``). That allows every sequence of
+detections, whatever the data, and removes the multipliers and adders from the
+model. The ``cover`` task keeps the whole data path. The induction closes at
+depth 12 with invariants (``a_inv_*``) that tie the wrapper's framing,
+sampled parameters and snapshots in flight to the unit's stage registers,
+hold at most one snapshot in any four cycles, mark every snapshot whose
+write-back is dropped as belonging to an unseeded detector, and bound the
+wrapper's count by the run that each stage carries and by the stored run of
+every seeded detector.
+
+The ``cover`` task reaches a blanked snapshot that brings the count to the run
+limit (``c_run_limit``) and a re-seed with a run limit above zero
+(``c_reseed``). The proof was checked against three faults in copies of the
+RTL. A run limit test of ``run > L`` instead of ``run >= L`` fails the base case
+at step 8 (``a_inv_product_limit``), and a unit without forwarding ends
+``UNKNOWN`` on ``a_inv_read_run``. A write-back that is not dropped when the
+unseed meets it in stage 5 still passes, because the stale write-back only
+re-seeds the detector, which does not lengthen a run. The unit testbench
+catches that fault.
+
 Concurrent assertions in simulation
 -----------------------------------
 
@@ -422,6 +472,13 @@ different regions of the same clock edge.
        invariants
      - None. Export progress is checked in simulation only by the test
        watchdogs.
+   * - ``qh_blank``
+     - ``a_blanked_due``, ``a_run_limit``
+     - ``qh_blank_checker``: ``a_blanked_due``, ``a_run_limit``
+   * - ``qh_blank``
+     - the ``a_inv_*`` invariants
+     - None. They relate the wrapper to the unit's stage registers. The unit
+       testbench compares the detector state with its model.
    * - ``qh_dma_export``
      - ``a_stats_done_when_busy``, ``a_stats_busy``
      - ``qh_dma_checker``: ``stats_start_idle``, ``stats_runs`` and

@@ -1715,8 +1715,8 @@ cycle, which line and branch coverage cannot show. Each is an SVA
 (Coverage and formal verification, section Cover points). ``qh_top_checker`` watches the
 interfaces inside ``qh_top`` and reaches the internal signals of ``qh_bf``,
 ``qh_wstore``, ``qh_sched`` and ``qh_dma`` by hierarchical reference. The ACM,
-BF, ingest and solver checkers are also bound in their unit testbenches, so
-their points count there as well.
+BF, blanking, ingest and solver checkers are also bound in their unit
+testbenches, so their points count there as well.
 
 A close is classed by its outcome, and a short outcome by its cause. It is
 ``short`` when a remap of the slot took effect inside the window, and
@@ -1916,6 +1916,23 @@ build.
      - ``qh_mgs_checker``
      - a solve that ends after its slot's generation changed, so its columns
        are not kept: solver_remap_in_flight and the solver unit testbench
+   * - ``c_blank_seed``, ``c_blank_detect``, ``c_blank_hold_only``,
+       ``c_blank_reseed``, ``c_blank_floor``
+     - ``qh_blank_checker``
+     - an unseeded detector seeded, a snapshot blanked on a detection and on
+       hold alone, a re-seed at the run limit, and a power above T x mean kept
+       by the floor: the blanking unit testbench, in its random spectra
+   * - ``c_blank_enable``, ``c_blank_remap_unseed``, ``c_blank_discard``,
+       ``c_blank_param_change``
+     - ``qh_blank_checker``
+     - a boundary that enables blanking, a remap that unseeds a seeded
+       detector, a write-back dropped by an unseed, and parameters changed at a
+       boundary with a snapshot in flight: the blanking unit testbench, whose
+       restarts of one slot put these boundaries 1 to 7 cycles after its beat 3
+   * - ``c_blank_forward``
+     - ``qh_blank_checker``
+     - a state read that takes the write-back of the same cycle: the blanking
+       unit testbench, which restarts one slot at one beat a cycle
 
 Stress tests
 ------------

@@ -172,6 +172,7 @@ ingest   49,737  7,835      +291          -0.2
 mvu      83,598  11,946     +198          +24
 mgs      24,509  8,616      +213          -7
 proj     42,342  5,343      +233          +23
+blank    23,250  3,066      +339          +23
 ======== ======= ========== ============= ============
 
 The ``wstore`` row was taken before the bank choice of a read was registered
@@ -355,6 +356,7 @@ qh_sched    12,180  whole                          all paths
 qh_dma      10,304  whole                          all paths
 qh_bfp      23,491  whole                          all paths
 qh_mgs      24,509  whole                          all paths
+qh_blank    23,250  whole                          all paths
 qh_proj     42,342  ``proj_reduced`` (32,374),     all paths, with the beam selects one
                     4 of the 8 beams               level shorter. Most of the logic is in
                                                    ``qh_proj`` itself, above its one
