@@ -27,7 +27,7 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
-.PHONY: all ci lint lint-sim lint-asap7 elab test test-long unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
+.PHONY: all ci lint lint-sim lint-asap7 elab test test-long model-tests unit-tests top-tests mutants mutants-ci synth storage pnr gate gate-inputs gate-flat gate-test gate-reset clean
 
 all: lint elab test
 
@@ -47,8 +47,21 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-# test: unit benches, then the top-level list
-test: unit-tests top-tests
+# test: model self-tests, unit benches, then the top-level list
+test: model-tests unit-tests top-tests
+
+# the model self-tests build with the host compiler alone
+MODEL_TESTS := qh_model_blank_test qh_model_cov_test
+MODEL_SOURCES := dv/model/qh_model_cov.cpp dv/model/qh_model_blank.cpp
+
+model-tests: $(MODEL_TESTS:%=$(BUILD)/model/%.passed)
+
+$(BUILD)/model/%.passed: FORCE
+	mkdir -p $(BUILD)/model
+	$(CXX) $(TB_CFLAGS) -O2 -Wall -o $(BUILD)/model/$* dv/model/$*.cpp $(MODEL_SOURCES)
+	$(BUILD)/model/$* $(CURDIR) $(abspath $(BUILD))/model | tee $(BUILD)/model/$*.log
+	grep -q ": PASS$$" $(BUILD)/model/$*.log
+	touch $@
 
 unit-tests: $(addprefix $(BUILD)/unit/,$(addsuffix /passed,$(UNIT_TESTS)))
 

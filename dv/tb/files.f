@@ -12,6 +12,7 @@ dv/tb/tests_review.cpp
 dv/tb/tests_close.cpp
 dv/model/qh_model_beam.cpp
 dv/model/qh_model_cov.cpp
+dv/model/qh_model_blank.cpp
 dv/tb/tests_regs.cpp
 dv/tb/tests_host_gaps.cpp
 dv/tb/stats_bench.cpp
