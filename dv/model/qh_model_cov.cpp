@@ -55,6 +55,7 @@ const char* outcome_name(Outcome outcome) {
     case Outcome::short_window: return "short";
     case Outcome::clipped: return "clipped";
     case Outcome::overrun: return "overrun";
+    case Outcome::blanked: return "blanked";
   }
   return "?";
 }
@@ -69,22 +70,24 @@ uint64_t record_entry(const Entry& entry) {
   return uint64_t(uint32_t(int32_t(entry.re))) | uint64_t(uint32_t(int32_t(entry.im))) << 32;
 }
 
-uint64_t record_status(bool complete, bool truncated, unsigned sequence) {
-  return uint64_t(complete ? 1 : 0) | uint64_t(truncated ? 2 : 0) | uint64_t(sequence & 0xffff) << 48;
+uint64_t record_status(bool complete, bool truncated, unsigned sequence, unsigned blanked) {
+  return uint64_t(complete ? 1 : 0) | uint64_t(truncated ? 2 : 0) | uint64_t(blanked & 0x7fff) << 16 |
+         uint64_t(sequence & 0xffff) << 48;
 }
 
 Record expected_record(const Close& close, unsigned sequence) {
   Record record;
   record.beats[0] = record_header(close, sequence);
   for (int n = 0; n < kTriEntries; ++n) record.beats[1 + n] = record_entry(close.sums[n]);
-  record.beats[kRecordBeats - 1] = record_status(true, false, sequence);
+  record.beats[kRecordBeats - 1] = record_status(true, false, sequence, close.blanked);
   return record;
 }
 
 std::string describe(const Close& close) {
   std::ostringstream out;
   out << "slot " << close.slot << " gen " << close.generation << " window " << close.window_first << ".."
-      << close.window_last << " snapshots " << close.snapshots << " clipped " << close.clipped << " "
+      << close.window_last << " snapshots " << close.snapshots << " clipped " << close.clipped << " blanked "
+      << close.blanked << " "
       << outcome_name(close.outcome) << (close.export_due ? " export" : "");
   return out.str();
 }
@@ -132,7 +135,8 @@ bool CovModel::write_shadow(int channel, int slot) {
 
 void CovModel::commit_shadow() { commit_requested_ = true; }
 
-void CovModel::apply_table() {
+uint32_t CovModel::apply_table() {
+  uint32_t remapped = 0;
   std::array<int, kCovSlots> next;
   next.fill(-1);
   for (int channel = 0; channel < kCovChannels; ++channel) {
@@ -140,6 +144,7 @@ void CovModel::apply_table() {
   }
   for (int slot = 0; slot < kCovSlots; ++slot) {
     if (next[slot] != slot_channel_[slot]) {
+      remapped |= 1u << slot;
       slots_[slot].generation = (slots_[slot].generation + 1) & 0xff;
       ++slots_[slot].remaps;
       slots_[slot].failures = 0;
@@ -151,6 +156,7 @@ void CovModel::apply_table() {
   active_table_ = shadow_table_;
   slot_channel_ = next;
   commit_requested_ = false;
+  return remapped;
 }
 
 // a saturated count stays at 15 and fires no further stale event until it is cleared
@@ -228,7 +234,8 @@ void CovModel::boundary() {
 
   set_start_ = set_close_ = 0;
   // remap, commit, then stale revert, as the slot status bits are updated
-  if (commit_requested_) apply_table();
+  remapped_ = commit_requested_ ? apply_table() : 0;
+  blanker_.boundary(remapped_);
   if (solve_ && solve_->requested) decide_commit();
   for (SlotState& state : slots_) {
     if (state.revert) state.use_projected = false;
@@ -250,12 +257,17 @@ void CovModel::boundary() {
   in_spectrum_ = true;
 }
 
-void CovModel::snapshot(int slot, const Snapshot& x) {
+BlankDecision CovModel::snapshot(int slot, const Snapshot& x) {
   require(in_spectrum_, "snapshot outside a spectrum");
   require(slot >= 0 && slot < kCovSlots && slot_channel_[slot] >= 0, "snapshot for an unmapped slot");
+  const BlankDecision decision = blanker_.snapshot_of(slot, x);
+  counters_.snapshots_blanked = blanker_.blanked();
+  counters_.blank_reseeds = blanker_.reseeds();
   capture_.data[slot] = x;
   capture_.tags[slot].valid = true;
   capture_.tags[slot].clipped = snapshot_clipped(x);
+  capture_.tags[slot].blanked = is_blanked(decision);
+  return decision;
 }
 
 void CovModel::end_spectrum(Fate fate) {
@@ -301,9 +313,19 @@ void CovModel::start_window(int slot, const Half& half) {
   state.sums = Triangle{};
   state.snapshots = 0;
   state.clipped = 0;
+  state.blanked = 0;
   state.magnitude_or = 0;
   state.spectra.clear();
-  if (half.tags[slot].valid) add_snapshot(slot, half);
+  state.blanked_spectra.clear();
+  if (half.tags[slot].valid && half.tags[slot].blanked) leave_out(slot, half);
+  else if (half.tags[slot].valid) add_snapshot(slot, half);
+}
+
+// a blanked snapshot is counted and nothing else, as if the half held none for the slot
+void CovModel::leave_out(int slot, const Half& half) {
+  SlotState& state = slots_[slot];
+  if (state.blanked < 0x7fff) ++state.blanked;
+  state.blanked_spectra.push_back(half.boundary);
 }
 
 void CovModel::add_snapshot(int slot, const Half& half) {
@@ -329,6 +351,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
   close.slot_generation = state.generation;
   close.snapshots = state.snapshots;
   close.clipped = state.clipped;
+  close.blanked = state.blanked;
   close.magnitude_or = state.magnitude_or;
   close.sums = state.sums;
   close.channel = slot_channel_[slot];
@@ -337,6 +360,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
   close.last_boundary = half.close_boundary[slot];
   close.handover_boundary = boundary_count_ - 1;
   close.spectra = state.spectra;
+  close.blanked_spectra = state.blanked_spectra;
 
   if (close.channel < 0) {
     close.outcome = Outcome::unmapped;
@@ -344,6 +368,8 @@ void CovModel::carry_out_close(int slot, const Half& half) {
     close.outcome = Outcome::short_window;
   } else if (state.clipped > clip_limit_) {
     close.outcome = Outcome::clipped;
+  } else if (state.blanked > blank_limit_) {
+    close.outcome = Outcome::blanked;
   } else if (solver_busy()) {
     close.outcome = Outcome::overrun;
   } else {
@@ -359,6 +385,7 @@ void CovModel::carry_out_close(int slot, const Half& half) {
     case Outcome::short_window: ++counters_.short_window; break;
     case Outcome::clipped: ++counters_.clipped; break;
     case Outcome::overrun: ++counters_.overrun; break;
+    case Outcome::blanked: ++counters_.blanked; break;
   }
   if (close.outcome != Outcome::solved && close.outcome != Outcome::unmapped) count_failure(slot);
   state.last_outcome = int(close.outcome);
@@ -389,7 +416,8 @@ void CovModel::hand_over(Half& half) {
       start_window(slot, half);
       continue;
     }
-    if (tag.valid && slots_[slot].open) add_snapshot(slot, half);
+    if (tag.valid && tag.blanked && slots_[slot].open) leave_out(slot, half);
+    else if (tag.valid && slots_[slot].open) add_snapshot(slot, half);
     if (tag.close) carry_out_close(slot, half);
   }
   // the hand-over took place at the boundary after the half's spectrum, and a mark set in that same

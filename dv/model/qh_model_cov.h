@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "qh_model_blank.h"
+
 namespace qh_model {
 
 constexpr int kCovInputs = 32;
@@ -37,7 +39,8 @@ using Triangle = std::array<Entry, kTriEntries>;
 bool snapshot_clipped(const Snapshot& x);
 void accumulate(Triangle& sums, const Snapshot& x);
 
-enum class Outcome { solved, unmapped, short_window, clipped, overrun };
+// in LAST_OUTCOME order
+enum class Outcome { solved, unmapped, short_window, clipped, overrun, blanked };
 
 const char* outcome_name(Outcome outcome);
 
@@ -54,6 +57,7 @@ struct Close {
   unsigned slot_generation = 0;     // when the close was carried out
   unsigned snapshots = 0;
   unsigned clipped = 0;
+  unsigned blanked = 0;            // captured snapshots the window left out, saturating at 2^15 - 1
   uint32_t magnitude_or = 0;
   Triangle sums{};
   Outcome outcome = Outcome::solved;
@@ -66,6 +70,7 @@ struct Close {
   unsigned export_count = 0;       // closes counted towards the export period, this one included
   bool export_due = false;
   std::vector<uint64_t> spectra;   // absolute boundaries whose snapshots were summed
+  std::vector<uint64_t> blanked_spectra;   // and those whose snapshots were blanked
 };
 
 struct Counters {
@@ -74,6 +79,9 @@ struct Counters {
   uint64_t short_window = 0;
   uint64_t clipped = 0;
   uint64_t overrun = 0;
+  uint64_t blanked = 0;             // CNT_OUTCOME_BLANKED
+  uint64_t snapshots_blanked = 0;   // CNT_BLANKED, captured or not
+  uint64_t blank_reseeds = 0;       // CNT_BLANK_RESEEDS
   uint64_t acm_overrun = 0;
   uint64_t aborted = 0;
   uint64_t stale_events = 0;
@@ -88,7 +96,7 @@ struct Record {
 
 uint64_t record_header(const Close& close, unsigned sequence);
 uint64_t record_entry(const Entry& entry);
-uint64_t record_status(bool complete, bool truncated, unsigned sequence);
+uint64_t record_status(bool complete, bool truncated, unsigned sequence, unsigned blanked = 0);
 Record expected_record(const Close& close, unsigned sequence);
 
 class CovModel {
@@ -101,6 +109,17 @@ class CovModel {
   bool write_shadow(int channel, int slot);  // slot -1 unmaps; false if rejected
   void commit_shadow();
   void write_clip_limit(unsigned limit) { clip_limit_ = limit; }
+  // BLANK_LIMIT, used like CLIP_LIMIT when a close is judged
+  void write_blank_limit(unsigned limit) { blank_limit_ = limit & 0x7fff; }
+  // BLANK_CONTROL, BLANK_RUN and BLANK_FLOOR, sampled by the detectors at the next boundary
+  void write_blank_control(uint32_t value) { blanker_.write_control(value); }
+  void write_blank_run(uint32_t value) { blanker_.write_run(value); }
+  void write_blank_floor(uint32_t value) { blanker_.write_floor(value); }
+  void write_blank(const BlankConfig& config) {
+    write_blank_control(config.control());
+    write_blank_run(config.run_limit);
+    write_blank_floor(config.floor);
+  }
   void write_stale_limit(unsigned limit) { stale_limit_ = limit; }
   // EXPORT_PERIOD then EXPORT_ENABLE
   void write_export(uint32_t slot_mask, unsigned period) {
@@ -124,10 +143,16 @@ class CovModel {
   // projected is false for a rank-0 commit or a channel never loaded, which return the slot to quiescent
   void request_commit(int slot, bool projected = false);
 
-  // stream events: boundary, the snapshots of mapped channels, then the fate
+  // stream events: boundary, every complete snapshot of a mapped channel, then the fate. The detector of
+  // the slot decides each snapshot, and a blanked one is left out of its window if the half is captured.
   void boundary();
-  void snapshot(int slot, const Snapshot& x);
+  BlankDecision snapshot(int slot, const Snapshot& x);
   void end_spectrum(Fate fate);
+  const Blanker& blanker() const { return blanker_; }
+  // for tests that set a detector's state directly
+  Blanker& blanker() { return blanker_; }
+  // slots remapped at the latest boundary
+  uint32_t remapped() const { return remapped_; }
 
   int slot_of_channel(int channel) const { return active_table_[channel]; }
   int channel_of_slot(int slot) const { return slot_channel_[slot]; }
@@ -167,6 +192,7 @@ class CovModel {
   struct Tag {
     bool valid = false;
     bool clipped = false;
+    bool blanked = false;
     bool start = false;
     bool close = false;
     unsigned generation = 0;
@@ -195,8 +221,10 @@ class CovModel {
     Triangle sums{};
     unsigned snapshots = 0;
     unsigned clipped = 0;
+    unsigned blanked = 0;
     uint32_t magnitude_or = 0;
     std::vector<uint64_t> spectra;
+    std::vector<uint64_t> blanked_spectra;
     unsigned close_number = 0;
     unsigned export_count = 0;
     int last_outcome = -1;
@@ -211,13 +239,14 @@ class CovModel {
     uint64_t close_boundary = 0;
   };
 
-  void apply_table();
+  uint32_t apply_table();
   void restart_schedule();
   void set_marks();
   void hand_over(Half& half);
   void carry_out_close(int slot, const Half& half);
   void start_window(int slot, const Half& half);
   void add_snapshot(int slot, const Half& half);
+  void leave_out(int slot, const Half& half);
   void count_failure(int slot);
   void decide_commit();
 
@@ -233,6 +262,9 @@ class CovModel {
   bool in_spectrum_ = false;
 
   unsigned clip_limit_ = 0xffffffffu;
+  unsigned blank_limit_ = kBlankLimitReset;
+  Blanker blanker_;
+  uint32_t remapped_ = 0;
   unsigned stale_limit_ = 0;
   uint32_t export_mask_ = 0;
   unsigned export_period_ = 0;

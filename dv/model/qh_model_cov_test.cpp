@@ -55,6 +55,7 @@ struct Bench {
   std::vector<Fate> fates;
   std::vector<Close> closes;
   bool commit_solves = false;   // each solve requests its commit before the next boundary
+  std::function<Snapshot(uint64_t boundary, int slot)> draw;   // random samples when empty
 
   explicit Bench(uint64_t seed) : random(seed) {}
 
@@ -70,7 +71,7 @@ struct Bench {
     for (int slot = 0; slot < kCovSlots; ++slot) {
       channels[slot] = model.channel_of_slot(slot);
       if (channels[slot] < 0) continue;
-      snapshots[slot] = random_snapshot(random);
+      snapshots[slot] = draw ? draw(data.size(), slot) : random_snapshot(random);
       model.snapshot(slot, snapshots[slot]);
     }
     data.push_back(snapshots);
@@ -592,6 +593,11 @@ void test_record() {
   CHECK(record.beats[1] == 0x000000007fffffffull, "entry 0 %016llx", (unsigned long long)record.beats[1]);
   CHECK(record.beats[2] == 0x80000000ffffffffull, "entry 1 %016llx", (unsigned long long)record.beats[2]);
   CHECK(record.beats[529] == 0xbeef000000000001ull, "status %016llx", (unsigned long long)record.beats[529]);
+  close.blanked = 0x7fff;
+  CHECK(expected_record(close, 0xbeef).beats[529] == 0xbeef00007fff0001ull, "status with 2^15 - 1 blanked %016llx",
+        (unsigned long long)expected_record(close, 0xbeef).beats[529]);
+  CHECK(record_status(false, true, 3, 1021) == 0x0003000003fd0002ull, "truncated status with 1021 blanked %016llx",
+        (unsigned long long)record_status(false, true, 3, 1021));
   CHECK(tri_index(0, 31) == 31 && tri_index(1, 1) == 32 && tri_index(31, 31) == 527, "triangle index");
 
   // full-scale samples give the largest products, and the diagonal has no imaginary part
@@ -605,6 +611,241 @@ void test_record() {
   accumulate(one, x);
   CHECK(one[1].re == -128 * 127 + 128 * 128 && one[1].im == -128 * 127 - 128 * 128, "entry (0,1) %lld %lld",
         (long long)one[1].re, (long long)one[1].im);
+}
+
+// noise of +-40 on every input, in which one full-scale part is no detection at T = 4, and bursts well
+// inside full scale so that they never clip
+Snapshot quiet_snapshot(Random& random) {
+  Snapshot x;
+  for (Sample& sample : x) sample = {int8_t(random.below(81) - 40), int8_t(random.below(81) - 40)};
+  return x;
+}
+
+Snapshot burst_snapshot(Random& random) {
+  Snapshot x;
+  for (Sample& sample : x) {
+    sample.re = int8_t((random.below(2) ? 1 : -1) * (90 + random.below(37)));
+    sample.im = int8_t((random.below(2) ? 1 : -1) * (90 + random.below(37)));
+  }
+  return x;
+}
+
+// T = 4, no hold and the longest run, so that exactly the bursts are blanked
+BlankConfig burst_config() {
+  BlankConfig config;
+  config.enable = true;
+  config.threshold = 0x40;
+  config.shift = 10;
+  config.hold = 0;
+  config.run_limit = 255;
+  return config;
+}
+
+// each window against the direct sum of the captured spectra that carried no burst
+void check_blanked_sums(const Bench& bench, const std::set<std::pair<uint64_t, int>>& bursts, const char* name) {
+  int checked = 0;
+  for (const Close& close : bench.closes) {
+    const uint64_t last = close.last_boundary;
+    const uint64_t first = last - (close.window_last - close.window_first);
+    std::vector<const Snapshot*> kept;
+    unsigned blanked = 0;
+    for (uint64_t b = first; b <= last; ++b) {
+      if (bench.fates[b] != Fate::captured || bench.mapping[b][close.slot] < 0) continue;
+      if (bursts.count({b, close.slot})) ++blanked;
+      else kept.push_back(&bench.data[b][close.slot]);
+    }
+    CHECK(close.sums == direct_sum(kept), "%s: %s sums differ from the direct sum without bursts", name,
+          describe(close).c_str());
+    CHECK(close.snapshots == kept.size() && close.blanked == blanked, "%s: %s, direct %zu kept and %u blanked",
+          name, describe(close).c_str(), kept.size(), blanked);
+    ++checked;
+  }
+  std::printf("  %s: %d closes, sums and counts exact without the bursts\n", name, checked);
+}
+
+void test_blanked_snapshots(uint64_t seed) {
+  std::printf("bursts blanked and left out, random aborts and overruns, seed %llu\n", (unsigned long long)seed);
+  Bench bench(seed);
+  std::set<std::pair<uint64_t, int>> bursts;
+  bench.draw = [&bench, &bursts](uint64_t boundary, int slot) {
+    if (boundary >= 2 && bench.random.below(100) < 3) {
+      bursts.insert({boundary, slot});
+      return burst_snapshot(bench.random);
+    }
+    return quiet_snapshot(bench.random);
+  };
+  bench.model.write_nint(1024);
+  bench.model.write_blank(burst_config());
+  bench.model.write_enable(true);
+  bench.map_slots(8);
+  bool waiting = false;
+  for (unsigned n = 0; n < 1024 + 7 * 32 + 1024 + 8; ++n) {
+    const int roll = bench.random.below(100);
+    Fate fate = Fate::captured;
+    if (roll < 5) fate = Fate::aborted;
+    else if (roll < 15 && waiting) fate = Fate::overrun;
+    waiting = fate == Fate::captured || (fate == Fate::overrun && waiting);
+    bench.spectrum(fate);
+  }
+  check_blanked_sums(bench, bursts, "bursts");
+  const Counters& counters = bench.model.counters();
+  CHECK(counters.snapshots_blanked == bursts.size() && counters.blank_reseeds == 0,
+        "%llu blanked and %llu re-seeds for %zu bursts, captured or not", (unsigned long long)counters.snapshots_blanked,
+        (unsigned long long)counters.blank_reseeds, bursts.size());
+  CHECK(counters.blanked == 0 && counters.solved + counters.unmapped == bench.closes.size(),
+        "%llu solved, %llu unmapped, %llu blanked of %zu closes", (unsigned long long)counters.solved,
+        (unsigned long long)counters.unmapped, (unsigned long long)counters.blanked, bench.closes.size());
+}
+
+// slot 3: bursts on its start spectrum and inside the window, its close spectrum aborted so that the close
+// rides with the next start on a burst, and a burst on the second window's close spectrum
+void test_blanked_marks() {
+  std::printf("blanked snapshots carrying start and close marks\n");
+  Bench bench(41);
+  const uint64_t start = 3 * 32, close = start + 1023, second_close = close + 1024;
+  const std::set<uint64_t> burst_spectra = {start, start + 404, close + 1, second_close};
+  std::set<std::pair<uint64_t, int>> bursts;
+  bench.draw = [&](uint64_t boundary, int slot) {
+    if (slot == 3 && burst_spectra.count(boundary)) {
+      bursts.insert({boundary, slot});
+      return burst_snapshot(bench.random);
+    }
+    return quiet_snapshot(bench.random);
+  };
+  bench.model.write_nint(1024);
+  bench.model.write_blank(burst_config());
+  bench.model.write_enable(true);
+  bench.map_slots(8);
+  for (uint64_t n = 0; n <= second_close + 4; ++n) bench.spectrum(n == close ? Fate::aborted : Fate::captured);
+  check_blanked_sums(bench, bursts, "marks");
+  int windows = 0;
+  for (const Close& c : bench.closes) {
+    if (c.slot != 3) continue;
+    const unsigned snapshots = windows == 0 ? 1021 : 1022, blanked = 2;
+    CHECK(c.snapshots == snapshots && c.blanked == blanked && c.outcome == Outcome::solved,
+          "slot 3 window %d: %s, expected %u snapshots and %u blanked", windows, describe(c).c_str(), snapshots,
+          blanked);
+    ++windows;
+  }
+  CHECK(windows == 2, "slot 3 closed %d times", windows);
+}
+
+// slot 0 alone: the blanked rule after the clip rule and ahead of the overrun rule
+void test_blanked_outcome() {
+  std::printf("blanked outcome, its place among the close rules, and a window blanked whole\n");
+  CovModel model;
+  model.write_nint(1024);
+  model.write_clip_limit(0);
+  model.write_blank_limit(10);
+  model.write_stale_limit(0);
+  model.write_blank(burst_config());
+  model.write_enable(true);
+  model.write_shadow(5, 0);
+  model.commit_shadow();
+  Random random(43);
+  struct Window {
+    unsigned bursts = 0;   // from spectrum 100 of the window on
+    bool clipped = false;  // one full-scale part in spectrum 50
+    bool whole = false;    // every snapshot a burst, with the run limit held off
+  };
+  auto spectrum = [&](const Window& window, unsigned n) {
+    model.boundary();
+    Snapshot x = quiet_snapshot(random);
+    if (window.whole || (n >= 100 && n < 100 + window.bursts)) x = burst_snapshot(random);
+    if (window.clipped && n == 50) x[7].im = -128;
+    if (window.whole) model.blanker().detector(0).run = 0;
+    model.snapshot(0, x);
+    model.end_spectrum(Fate::captured);
+  };
+  // spectrum 0 of a window judges the close of the one before, so it runs with the previous call
+  auto run = [&](const Window& window, const Window& next) {
+    for (unsigned n = 1; n < 1024; ++n) spectrum(window, n);
+    spectrum(next, 0);
+    return model.history().empty() ? Close{} : model.history().back();
+  };
+
+  // the seed falls on spectrum 0, which is quiet
+  const Window eleven{11, false, false}, ten{10, false, false}, clipped{11, true, false}, whole{0, false, true};
+  spectrum(eleven, 0);
+  Close c = run(eleven, ten);
+  CHECK(c.outcome == Outcome::blanked && c.blanked == 11 && c.snapshots == 1013,
+        "11 blanked over a limit of 10: %s", describe(c).c_str());
+  CHECK(model.failure_count(0) == 1 && model.last_outcome(0) == 5 && model.counters().blanked == 1,
+        "failures %u, LAST_OUTCOME %d, CNT_OUTCOME_BLANKED %llu", model.failure_count(0), model.last_outcome(0),
+        (unsigned long long)model.counters().blanked);
+  c = run(ten, clipped);
+  CHECK(c.outcome == Outcome::solved && c.blanked == 10, "10 blanked at a limit of 10: %s", describe(c).c_str());
+
+  model.set_solver_busy(true);
+  c = run(clipped, eleven);
+  CHECK(c.outcome == Outcome::clipped && c.clipped == 1 && c.blanked == 11, "clipped and blanked: %s",
+        describe(c).c_str());
+  c = run(eleven, whole);
+  CHECK(c.outcome == Outcome::blanked, "blanked with the solver busy: %s", describe(c).c_str());
+  model.set_solver_busy(false);
+
+  // every snapshot blanked: solved as a zero matrix under a limit of 2^15 - 1, blanked under 1023
+  model.write_blank_limit(0x7fff);
+  c = run(whole, whole);
+  CHECK(c.outcome == Outcome::solved && c.snapshots == 0 && c.blanked == 1024 && c.sums == Triangle{} &&
+            c.magnitude_or == 0,
+        "window blanked whole, limit 2^15 - 1: %s, OR 0x%x", describe(c).c_str(), c.magnitude_or);
+  model.write_blank_limit(1023);
+  c = run(whole, Window{});
+  CHECK(c.outcome == Outcome::blanked && c.blanked == 1024, "window blanked whole, limit 1023: %s",
+        describe(c).c_str());
+  CHECK(model.counters().blanked == 3 && model.counters().snapshots_blanked == 11 + 10 + 11 + 11 + 2048,
+        "CNT_OUTCOME_BLANKED %llu, CNT_BLANKED %llu", (unsigned long long)model.counters().blanked,
+        (unsigned long long)model.counters().snapshots_blanked);
+  CHECK(model.failure_count(0) == 4, "failures %u after four failed windows", model.failure_count(0));
+}
+
+// a remap unseeds its slot after the previous spectrum's snapshots, an enable every slot
+void test_unseeding() {
+  std::printf("detectors unseeded at a remap and at an enable\n");
+  CovModel model;
+  model.write_nint(1024);
+  model.write_blank(burst_config());
+  model.write_enable(true);
+  model.write_shadow(14, 2);
+  model.write_shadow(20, 3);
+  model.commit_shadow();
+  Random random(47);
+  auto spectrum = [&]() {
+    model.boundary();
+    model.snapshot(2, quiet_snapshot(random));
+    model.snapshot(3, quiet_snapshot(random));
+    model.end_spectrum(Fate::captured);
+  };
+  for (int n = 0; n < 5; ++n) spectrum();
+  CHECK(model.blanker().detector(2).kept == 5 && model.blanker().detector(3).kept == 5, "kept %u and %u",
+        model.blanker().detector(2).kept, model.blanker().detector(3).kept);
+
+  model.write_shadow(14, -1);
+  model.write_shadow(15, 2);
+  model.commit_shadow();
+  model.boundary();
+  CHECK(model.remapped() == 1u << 2 && !model.blanker().detector(2).seeded && model.blanker().detector(3).kept == 5,
+        "remap of slot 2: remapped 0x%x, slot 2 seeded %d, slot 3 kept %u", model.remapped(),
+        model.blanker().detector(2).seeded, model.blanker().detector(3).kept);
+  model.snapshot(2, burst_snapshot(random));
+  model.snapshot(3, quiet_snapshot(random));
+  model.end_spectrum(Fate::captured);
+  CHECK(model.blanker().detector(2).kept == 1 && model.counters().snapshots_blanked == 0,
+        "slot 2 seeded on a burst after its remap, kept %u, blanked %llu", model.blanker().detector(2).kept,
+        (unsigned long long)model.counters().snapshots_blanked);
+
+  BlankConfig off = burst_config();
+  off.enable = false;
+  model.write_blank(off);
+  spectrum();
+  const Detector held = model.blanker().detector(3);
+  spectrum();
+  CHECK(held.kept == 6 && model.blanker().detector(3) == held, "disabled detector changed");
+  model.write_blank(burst_config());
+  model.boundary();
+  CHECK(!model.blanker().detector(2).seeded && !model.blanker().detector(3).seeded, "enable did not unseed");
+  model.end_spectrum(Fate::captured);
 }
 
 // the same window summed by numpy from the generator's own file, when a scripts folder is given
@@ -674,6 +915,11 @@ int main(int argc, char** argv) {
   test_tracked_solver();
   test_wrapped_generation();
   test_generation_wrap();
+  test_blanked_snapshots(1);
+  test_blanked_snapshots(2);
+  test_blanked_marks();
+  test_blanked_outcome();
+  test_unseeding();
   if (argc == 3) test_against_numpy(argv[1], argv[2]);
   std::printf(failures ? "qh_model_cov_test: FAIL (%d)\n" : "qh_model_cov_test: PASS\n", failures);
   return failures ? 1 : 0;

@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <filesystem>
 #include <fstream>
 
@@ -18,6 +19,14 @@ namespace fs = std::filesystem;
 static_assert(QH_EXPORT_RECORD_BEATS == qh_model::kRecordBeats && QH_EXPORT_RECORD_BYTES == 8 * qh_model::kRecordBeats);
 static_assert(QH_EXPORT_RECORD_STRIDE == qh_model::kRecordStride && QH_EXPORT_ENTRIES == qh_model::kTriEntries);
 static_assert(QH_EXPORT_BEAT_ENTRY(0) == 1 && QH_EXPORT_BEAT_STATUS == qh_model::kRecordBeats - 1);
+#ifdef QH_BLANK_CONTROL
+static_assert(QH_BLANK_CONTROL == kRegBlankControl && QH_BLANK_RUN == kRegBlankRun);
+static_assert(QH_BLANK_FLOOR == kRegBlankFloor && QH_BLANK_LIMIT == kRegBlankLimit);
+#endif
+#ifdef QH_CNT_BLANKED
+static_assert(QH_CNT_BLANKED == kRegCntBlanked && QH_CNT_BLANK_RESEEDS == kRegCntBlankReseeds);
+static_assert(QH_CNT_OUTCOME_BLANKED == kRegCntOutcomeBlanked);
+#endif
 
 // scripts are found from the repository root, which is the working folder or above it
 static fs::path repository_root() {
@@ -68,6 +77,16 @@ Vector SampleFile::vector(unsigned spectrum, unsigned column) const {
   const int8_t* p = &bytes[(size_t(spectrum) * columns + column) * kInputs * 2];
   for (unsigned i = 0; i < kInputs; ++i) x[i] = {p[2 * i], p[2 * i + 1]};
   return x;
+}
+
+std::vector<float> load_pulses(const std::string& path) {
+  std::ifstream in(path, std::ios::binary);
+  if (!in) fail("cannot open " + path);
+  std::vector<char> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+  if (bytes.empty() || bytes.size() % 4) fail(path + ": size is not a whole number of float32 values");
+  std::vector<float> values(bytes.size() / 4);
+  std::memcpy(values.data(), bytes.data(), bytes.size());
+  return values;
 }
 
 qh_model::Snapshot to_snapshot(const Vector& x) {
@@ -142,6 +161,36 @@ void CovBench::clip_limit(unsigned limit) {
 void CovBench::stale_limit(unsigned limit) {
   write_clear_of_boundary(*this, QH_STALE_LIMIT, limit);
   host_event([limit](qh_model::CovModel& m) { m.write_stale_limit(limit); });
+}
+
+void CovBench::blank(const qh_model::BlankConfig& config) {
+  blank_control(config.control());
+  blank_run(config.run_limit);
+  blank_floor(config.floor);
+}
+
+void CovBench::blank_control(uint32_t value) {
+  write_clear_of_boundary(*this, kRegBlankControl, value);
+  check_blank_counters = true;
+  host_event([value](qh_model::CovModel& m) { m.write_blank_control(value); });
+}
+
+void CovBench::blank_run(unsigned limit) {
+  write_clear_of_boundary(*this, kRegBlankRun, limit);
+  check_blank_counters = true;
+  host_event([limit](qh_model::CovModel& m) { m.write_blank_run(limit); });
+}
+
+void CovBench::blank_floor(uint32_t floor) {
+  write_clear_of_boundary(*this, kRegBlankFloor, floor);
+  check_blank_counters = true;
+  host_event([floor](qh_model::CovModel& m) { m.write_blank_floor(floor); });
+}
+
+void CovBench::blank_limit(unsigned limit) {
+  write_clear_of_boundary(*this, kRegBlankLimit, limit);
+  check_blank_counters = true;
+  host_event([limit](qh_model::CovModel& m) { m.write_blank_limit(limit); });
 }
 
 void CovBench::export_setup(uint64_t base, uint32_t slots, unsigned period) {
@@ -234,6 +283,7 @@ void CovBench::accept(const InBeat& beat, const IngestEvent& event) {
   if (event.channel_done) {
     Event channel{Event::Kind::channel};
     channel.channel = event.channel;
+    channel.cycle = h.cycle();
     channel.x = assembling_;
     events_.push_back(channel);
   }
@@ -330,7 +380,12 @@ void CovBench::pump() {
       case Event::Kind::channel:
         if (model_in_spectrum_ && !model_aborted_) {
           const int slot = model.slot_of_channel(int(event.channel));
-          if (slot >= 0) model.snapshot(slot, to_snapshot(event.x));
+          if (slot >= 0) {
+            const qh_model::Snapshot x = to_snapshot(event.x);
+            const qh_model::BlankDecision decision = model.snapshot(slot, x);
+            if (decision != qh_model::BlankDecision::off)
+              blank_log.push_back({event.cycle, model_index_, event.channel, slot, qh_model::snapshot_power(x), decision});
+          }
         }
         break;
       case Event::Kind::abort:
@@ -442,8 +497,12 @@ bool CovBench::compare(SeenRecord& record, const qh_model::Close& close) {
     fail(name + ": header " + hex64(header) + ", expected " + hex64(qh_model::record_header(close, sequence)));
   if (unsigned(status >> 48) != sequence)
     fail(name + ": status sequence " + std::to_string(status >> 48) + ", header " + std::to_string(sequence));
-  if (!truncated && status != qh_model::record_status(true, false, sequence))
-    fail(name + ": status " + hex64(status) + " on a record that is not truncated");
+  if (!truncated && status != qh_model::record_status(true, false, sequence, close.blanked))
+    fail(name + ": status " + hex64(status) + " on a record that is not truncated, expected " +
+         hex64(qh_model::record_status(true, false, sequence, close.blanked)));
+  if (truncated && status != qh_model::record_status(false, true, sequence, close.blanked))
+    fail(name + ": status " + hex64(status) + " on a truncated record, expected " +
+         hex64(qh_model::record_status(false, true, sequence, close.blanked)));
 
   for (int n = 0; n < qh_model::kTriEntries; ++n) {
     const unsigned beat = 1 + n;
@@ -511,9 +570,15 @@ void CovBench::check_outcome_counters() {
       {QH_CNT_STALE_EVENTS, "CNT_STALE_EVENTS", want.stale_events},
       {QH_CNT_COMMITS_APPLIED, "CNT_COMMITS_APPLIED", want.commits_applied},
       {QH_CNT_COMMITS_DISCARDED, "CNT_COMMITS_DISCARDED", want.commits_discarded},
+      {kRegCntOutcomeBlanked, "CNT_OUTCOME_BLANKED", want.blanked},
+      {kRegCntBlanked, "CNT_BLANKED", want.snapshots_blanked},
+      {kRegCntBlankReseeds, "CNT_BLANK_RESEEDS", want.blank_reseeds},
   };
   std::string mismatches;
   for (const Row& row : rows) {
+    if (!check_blank_counters && (row.address == kRegCntOutcomeBlanked || row.address == kRegCntBlanked ||
+                                  row.address == kRegCntBlankReseeds))
+      continue;
     // without tracking the model hears only of the commits a test reports
     if (!track_ && (row.address == QH_CNT_COMMITS_APPLIED || row.address == QH_CNT_COMMITS_DISCARDED)) continue;
     const uint32_t seen = h.axil.read(row.address);

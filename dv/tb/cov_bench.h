@@ -13,6 +13,15 @@
 
 namespace qh {
 
+// pulse-blanking registers and counters
+constexpr uint32_t kRegBlankControl = 0x060;
+constexpr uint32_t kRegBlankRun = 0x064;
+constexpr uint32_t kRegBlankFloor = 0x068;
+constexpr uint32_t kRegBlankLimit = 0x06C;
+constexpr uint32_t kRegCntBlanked = 0x264;
+constexpr uint32_t kRegCntBlankReseeds = 0x268;
+constexpr uint32_t kRegCntOutcomeBlanked = 0x26C;
+
 // python scenario generators and the reference projector, run from the test
 std::string scenario_dir();
 void run_python(const std::string& script, const std::string& arguments);
@@ -31,6 +40,19 @@ struct SampleFile {
 WeightSet load_weight_set(const std::string& folder, const std::string& stem);
 
 qh_model::Snapshot to_snapshot(const Vector& x);
+
+// DME power per element over the noise power, one value a spectrum, from the generators' .pulses file
+std::vector<float> load_pulses(const std::string& path);
+
+// one decision of a detector, as the model made it in stream order
+struct BlankSeen {
+  uint64_t cycle = 0;      // beat 3 of the snapshot accepted on s_axis
+  uint64_t boundary = 0;   // boundary index of the snapshot's spectrum
+  unsigned channel = 0;
+  int slot = 0;
+  uint32_t power = 0;
+  qh_model::BlankDecision decision = qh_model::BlankDecision::off;
+};
 
 // one export record as it landed in host memory
 struct SeenRecord {
@@ -72,6 +94,12 @@ class CovBench {
   void commit_table();
   void clip_limit(unsigned limit);
   void stale_limit(unsigned limit);
+  // BLANK_CONTROL, BLANK_RUN and BLANK_FLOOR in that order, and BLANK_LIMIT
+  void blank(const qh_model::BlankConfig& config);
+  void blank_control(uint32_t value);
+  void blank_run(unsigned limit);
+  void blank_floor(uint32_t floor);
+  void blank_limit(unsigned limit);
   void export_setup(uint64_t base, uint32_t slots, unsigned period);
   void export_enable(uint32_t slots);
   void export_period(unsigned period);
@@ -99,6 +127,10 @@ class CovBench {
     bool applied = false;
   };
   std::vector<CommitSeen> commits;
+  // every decision other than off, with the cycle of its beat 3
+  std::vector<BlankSeen> blank_log;
+  // the counters of pulse blanking are read by check_outcome_counters, set by any blank register write
+  bool check_blank_counters = false;
   void stop_feeding() { spectra_to_push_ = pushed_; }
   uint64_t pushed() const { return pushed_; }
 
@@ -136,6 +168,7 @@ class CovBench {
     Kind kind;
     uint64_t index = 0;
     unsigned channel = 0;
+    uint64_t cycle = 0;
     Vector x{};
     std::function<void(qh_model::CovModel&)> host;
   };
