@@ -14,7 +14,7 @@ const char* counter_name(int counter) {
       "CNT_OUTCOME_CLIPPED",   "CNT_OUTCOME_OVERRUN",   "CNT_SATURATIONS",        "CNT_EXPORT_DONE",
       "CNT_EXPORT_SKIPPED",    "CNT_EXPORT_TRUNCATED",  "CNT_WRITE_ERRORS",       "CNT_RING_ERRORS",
       "CNT_WEIGHT_GROUPS",     "CNT_SOLVES_DONE",       "CNT_STALE_EVENTS",       "CNT_STATS_DONE",
-      "CNT_STATS_SKIPPED"};
+      "CNT_STATS_SKIPPED",     "CNT_BLANKED",           "CNT_BLANK_RESEEDS",      "CNT_OUTCOME_BLANKED"};
   return counter >= 0 && counter < kStatsCounters ? names[counter] : "?";
 }
 
@@ -43,8 +43,8 @@ static uint64_t pair(uint32_t low, uint32_t high) { return uint64_t(low) | uint6
 std::array<uint64_t, kStatsBeats> StatsRecord::pack() const {
   std::array<uint64_t, kStatsBeats> beats{};
   beats[0] = uint64_t(sequence & 0xffff) | uint64_t(format & 0xff) << 16 | uint64_t(spectrum) << 32;
-  for (int n = 0; n < kStatsCounters; n += 2)
-    beats[1 + n / 2] = pair(counters[n], n + 1 < kStatsCounters ? counters[n + 1] : 0);
+  for (int n = 0; n < kStatsCountersBefore; n += 2)
+    beats[1 + n / 2] = pair(counters[n], n + 1 < kStatsCountersBefore ? counters[n + 1] : 0);
   for (int i = 0; i < kStatsInputs; i += 2) beats[14 + i / 2] = pair(clips[i], clips[i + 1]);
   for (int s = 0; s < kStatsSlots; ++s) {
     const int beat = kStatsSlotBeat + 4 * s;
@@ -54,6 +54,8 @@ std::array<uint64_t, kStatsBeats> StatsRecord::pack() const {
     beats[beat + 2] = pair(solve.values[2], solve.values[3]);
     beats[beat + 3] = pair(solve.values[4], 0);
   }
+  beats[kStatsBlankBeat] = pair(counters[cnt_blanked], counters[cnt_blank_reseeds]);
+  beats[kStatsBlankBeat + 1] = pair(counters[cnt_outcome_blanked], 0);
   beats[kStatsBeats - 1] = uint64_t(complete ? 1 : 0) | uint64_t(status_sequence & 0xffff) << 48;
   return beats;
 }
@@ -63,7 +65,10 @@ bool StatsRecord::unpack(const uint64_t* beats, StatsRecord* record) {
   r.sequence = unsigned(beats[0] & 0xffff);
   r.format = unsigned(beats[0] >> 16 & 0xff);
   r.spectrum = uint32_t(beats[0] >> 32);
-  for (int n = 0; n < kStatsCounters; ++n) r.counters[n] = uint32_t(beats[1 + n / 2] >> (32 * (n % 2)));
+  for (int n = 0; n < kStatsCountersBefore; ++n) r.counters[n] = uint32_t(beats[1 + n / 2] >> (32 * (n % 2)));
+  r.counters[cnt_blanked] = uint32_t(beats[kStatsBlankBeat]);
+  r.counters[cnt_blank_reseeds] = uint32_t(beats[kStatsBlankBeat] >> 32);
+  r.counters[cnt_outcome_blanked] = uint32_t(beats[kStatsBlankBeat + 1]);
   for (int i = 0; i < kStatsInputs; ++i) r.clips[i] = uint32_t(beats[14 + i / 2] >> (32 * (i % 2)));
   for (int s = 0; s < kStatsSlots; ++s) {
     const int beat = kStatsSlotBeat + 4 * s;

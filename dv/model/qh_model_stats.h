@@ -8,14 +8,16 @@
 
 namespace qh_model {
 
-constexpr int kStatsBeats = 159;
+constexpr int kStatsBeats = 161;
 constexpr int kStatsBytes = kStatsBeats * 8;
-constexpr int kStatsCounters = 25;
+constexpr int kStatsCounters = 28;
+constexpr int kStatsCountersBefore = 25;   // 0x200 to 0x260 in beats 1 to 13, as in format 1
 constexpr int kStatsInputs = 32;
 constexpr int kStatsSlots = 32;
 constexpr int kStatsValues = 5;   // lambda 0 to 3, then sigma^2
 constexpr int kStatsSlotBeat = 30;
-constexpr unsigned kStatsFormat = 1;
+constexpr int kStatsBlankBeat = 158;
+constexpr unsigned kStatsFormat = 2;
 constexpr int kStatsBurstBeats = 16;
 
 // event counters in register order, 0x200 + 4 n
@@ -45,6 +47,9 @@ enum Counter : int {
   cnt_stale_events,
   cnt_stats_done,
   cnt_stats_skipped,
+  cnt_blanked,
+  cnt_blank_reseeds,
+  cnt_outcome_blanked,
 };
 
 const char* counter_name(int counter);

@@ -130,7 +130,7 @@ void StatsBench::on_write(const WriteBurst& burst) {
     const unsigned beat = unsigned(offset / 8);
     if (offset % (8 * qh_model::kStatsBurstBeats))
       fail("statistics burst does not start on a 16-beat boundary of the record" + where);
-    const unsigned want = std::min<unsigned>(qh_model::kStatsBurstBeats, unsigned(kStatsBeats) - std::min(beat, 159u));
+    const unsigned want = std::min<unsigned>(qh_model::kStatsBurstBeats, unsigned(kStatsBeats) - std::min(beat, unsigned(kStatsBeats)));
     if (beat >= unsigned(kStatsBeats) || burst.beats != want)
       fail("statistics burst of " + num(burst.beats) + " beats at beat " + num(beat) + ", expected " + num(want) + where);
     if (beat == 0) {
@@ -221,6 +221,13 @@ void StatsBench::build(qh_model::StatsTimeline* timeline) const {
   for (const auto& [cycle, input] : clips_)
     t.add(cycle + 2, cycle + 2, "CLIP_COUNT " + num(input), [input = input](StatsState& s) { ++s.clips[input]; });
 
+  // detector decisions, blanked or re-seeded, captured or not
+  for (const BlankSeen& seen : cov.blank_log) {
+    if (seen.decision == BlankDecision::blanked) t.count(seen.cycle + 2, seen.cycle + kEventSlack, cnt_blanked);
+    if (seen.decision == BlankDecision::reseeded)
+      t.count(seen.cycle + 2, seen.cycle + kEventSlack, cnt_blank_reseeds);
+  }
+
   // output spectra
   const std::set<uint64_t> dropped(h.checker.dropped_spectra.begin(), h.checker.dropped_spectra.end());
   for (const auto& [index, times] : spectra_) {
@@ -272,12 +279,9 @@ void StatsBench::build(qh_model::StatsTimeline* timeline) const {
                         : outcome == Outcome::unmapped    ? cnt_outcome_unmapped
                         : outcome == Outcome::short_window ? cnt_outcome_short
                         : outcome == Outcome::clipped     ? cnt_outcome_clipped
+                        : outcome == Outcome::blanked     ? cnt_outcome_blanked
                                                           : cnt_outcome_overrun;
-    const unsigned code = outcome == Outcome::solved        ? 0
-                          : outcome == Outcome::unmapped    ? 1
-                          : outcome == Outcome::short_window ? 2
-                          : outcome == Outcome::clipped     ? 3
-                                                            : 4;
+    const unsigned code = unsigned(outcome);
     t.add(handover + 1, handover + kPassSlack, std::string("close of slot ") + num(s) + " " + outcome_name(outcome),
           [s, counter, code, outcome](StatsState& state) {
             ++state.counters[counter];
