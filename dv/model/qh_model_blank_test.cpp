@@ -290,6 +290,31 @@ void test_kept_saturation() {
         counting.kept, (unsigned long long)counting.mean);
 }
 
+// the specification's table of kept snapshots at a steady power S that must follow a seed on a burst of
+// r S before a second such burst is detected, at FLOOR 0 and for a of 7 or more
+void test_seed_recovery() {
+  std::printf("recovery from a seed on a burst, against the specification's table\n");
+  const unsigned thresholds[] = {4, 6, 8, 12}, ratios[] = {10, 30, 100, 1000};
+  const int table[4][4] = {{7, 5, 5, 4}, {24, 10, 8, 7}, {96, 17, 13, 12}, {-1, 40, 24, 21}};
+  for (unsigned shift : {7u, 10u, 15u}) {
+    for (int t = 0; t < 4; ++t) {
+      for (int r = 0; r < 4; ++r) {
+        const uint32_t steady = 1000, burst = ratios[r] * steady;
+        const BlankConfig config = enabled(16 * thresholds[t], shift, 0, 255, 0);
+        Detector detector;
+        detector.step(burst, config);
+        int kept = -1;
+        for (int n = 0; n <= 1000 && kept < 0; ++n) {
+          if (detector.detects(burst, config)) kept = n;
+          else if (detector.step(steady, config) != BlankDecision::kept) break;
+        }
+        CHECK(kept == table[t][r], "a %u T %u r %u: %d kept snapshots, table %d", shift, thresholds[t], ratios[r],
+              kept, table[t][r]);
+      }
+    }
+  }
+}
+
 // the same rules written over again with divisions, on random states and parameters
 void test_against_divisions() {
   std::printf("random steps against a second form of the rules\n");
@@ -413,6 +438,7 @@ int main() {
   test_run_limit();
   test_zero_input();
   test_kept_saturation();
+  test_seed_recovery();
   test_against_divisions();
   test_blanker();
   std::printf(failures ? "qh_model_blank_test: FAIL (%d)\n" : "qh_model_blank_test: PASS\n", failures);

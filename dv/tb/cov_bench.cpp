@@ -19,14 +19,9 @@ namespace fs = std::filesystem;
 static_assert(QH_EXPORT_RECORD_BEATS == qh_model::kRecordBeats && QH_EXPORT_RECORD_BYTES == 8 * qh_model::kRecordBeats);
 static_assert(QH_EXPORT_RECORD_STRIDE == qh_model::kRecordStride && QH_EXPORT_ENTRIES == qh_model::kTriEntries);
 static_assert(QH_EXPORT_BEAT_ENTRY(0) == 1 && QH_EXPORT_BEAT_STATUS == qh_model::kRecordBeats - 1);
-#ifdef QH_BLANK_CONTROL
-static_assert(QH_BLANK_CONTROL == kRegBlankControl && QH_BLANK_RUN == kRegBlankRun);
-static_assert(QH_BLANK_FLOOR == kRegBlankFloor && QH_BLANK_LIMIT == kRegBlankLimit);
-#endif
-#ifdef QH_CNT_BLANKED
-static_assert(QH_CNT_BLANKED == kRegCntBlanked && QH_CNT_BLANK_RESEEDS == kRegCntBlankReseeds);
-static_assert(QH_CNT_OUTCOME_BLANKED == kRegCntOutcomeBlanked);
-#endif
+static_assert(QH_EXPORT_STATUS_BLANKED_SHIFT == 16 && QH_EXPORT_STATUS_BLANKED_MASK == 0x7fff0000ull);
+static_assert(QH_BLANK_CONTROL_RESET == qh_model::kBlankControlReset && QH_BLANK_RUN_RESET == qh_model::kBlankRunReset);
+static_assert(QH_BLANK_LIMIT_RESET == qh_model::kBlankLimitReset && QH_OUTCOME_BLANKED == 5);
 
 // scripts are found from the repository root, which is the working folder or above it
 static fs::path repository_root() {
@@ -170,25 +165,25 @@ void CovBench::blank(const qh_model::BlankConfig& config) {
 }
 
 void CovBench::blank_control(uint32_t value) {
-  write_clear_of_boundary(*this, kRegBlankControl, value);
+  write_clear_of_boundary(*this, QH_BLANK_CONTROL, value);
   check_blank_counters = true;
   host_event([value](qh_model::CovModel& m) { m.write_blank_control(value); });
 }
 
 void CovBench::blank_run(unsigned limit) {
-  write_clear_of_boundary(*this, kRegBlankRun, limit);
+  write_clear_of_boundary(*this, QH_BLANK_RUN, limit);
   check_blank_counters = true;
   host_event([limit](qh_model::CovModel& m) { m.write_blank_run(limit); });
 }
 
 void CovBench::blank_floor(uint32_t floor) {
-  write_clear_of_boundary(*this, kRegBlankFloor, floor);
+  write_clear_of_boundary(*this, QH_BLANK_FLOOR, floor);
   check_blank_counters = true;
   host_event([floor](qh_model::CovModel& m) { m.write_blank_floor(floor); });
 }
 
 void CovBench::blank_limit(unsigned limit) {
-  write_clear_of_boundary(*this, kRegBlankLimit, limit);
+  write_clear_of_boundary(*this, QH_BLANK_LIMIT, limit);
   check_blank_counters = true;
   host_event([limit](qh_model::CovModel& m) { m.write_blank_limit(limit); });
 }
@@ -570,14 +565,14 @@ void CovBench::check_outcome_counters() {
       {QH_CNT_STALE_EVENTS, "CNT_STALE_EVENTS", want.stale_events},
       {QH_CNT_COMMITS_APPLIED, "CNT_COMMITS_APPLIED", want.commits_applied},
       {QH_CNT_COMMITS_DISCARDED, "CNT_COMMITS_DISCARDED", want.commits_discarded},
-      {kRegCntOutcomeBlanked, "CNT_OUTCOME_BLANKED", want.blanked},
-      {kRegCntBlanked, "CNT_BLANKED", want.snapshots_blanked},
-      {kRegCntBlankReseeds, "CNT_BLANK_RESEEDS", want.blank_reseeds},
+      {QH_CNT_OUTCOME_BLANKED, "CNT_OUTCOME_BLANKED", want.blanked},
+      {QH_CNT_BLANKED, "CNT_BLANKED", want.snapshots_blanked},
+      {QH_CNT_BLANK_RESEEDS, "CNT_BLANK_RESEEDS", want.blank_reseeds},
   };
   std::string mismatches;
   for (const Row& row : rows) {
-    if (!check_blank_counters && (row.address == kRegCntOutcomeBlanked || row.address == kRegCntBlanked ||
-                                  row.address == kRegCntBlankReseeds))
+    if (!check_blank_counters && (row.address == QH_CNT_OUTCOME_BLANKED || row.address == QH_CNT_BLANKED ||
+                                  row.address == QH_CNT_BLANK_RESEEDS))
       continue;
     // without tracking the model hears only of the commits a test reports
     if (!track_ && (row.address == QH_CNT_COMMITS_APPLIED || row.address == QH_CNT_COMMITS_DISCARDED)) continue;

@@ -13,15 +13,6 @@
 
 namespace qh {
 
-// pulse-blanking registers and counters
-constexpr uint32_t kRegBlankControl = 0x060;
-constexpr uint32_t kRegBlankRun = 0x064;
-constexpr uint32_t kRegBlankFloor = 0x068;
-constexpr uint32_t kRegBlankLimit = 0x06C;
-constexpr uint32_t kRegCntBlanked = 0x264;
-constexpr uint32_t kRegCntBlankReseeds = 0x268;
-constexpr uint32_t kRegCntOutcomeBlanked = 0x26C;
-
 // python scenario generators and the reference projector, run from the test
 std::string scenario_dir();
 void run_python(const std::string& script, const std::string& arguments);

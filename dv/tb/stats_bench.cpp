@@ -15,6 +15,13 @@ using qh_model::kStatsBeats;
 using qh_model::kStatsSlots;
 using qh_model::StatsState;
 
+// record layout of the register header
+static_assert(QH_STATS_RECORD_BEATS == kStatsBeats && QH_STATS_RECORD_BYTES == qh_model::kStatsBytes);
+static_assert(QH_STATS_FORMAT == qh_model::kStatsFormat && QH_STATS_BEAT_STATUS == kStatsBeats - 1);
+static_assert(QH_STATS_BEAT_CNT_BLANKED == qh_model::kStatsBlankBeat &&
+              QH_STATS_BEAT_CNT_OUTCOME_BLANKED == qh_model::kStatsBlankBeat + 1);
+static_assert(QH_CNT_LAST == QH_CNT_FIRST + 4 * (qh_model::kStatsCounters - 1));
+
 std::string describe_solve(const qh_model::SolveValues& solve) {
   char text[200];
   std::snprintf(text, sizeof text, "rank %u iterations %u kept 0x%x valid %u lambda %.6g %.6g %.6g %.6g sigma2 %.6g",
@@ -223,9 +230,9 @@ void StatsBench::build(qh_model::StatsTimeline* timeline) const {
 
   // detector decisions, blanked or re-seeded, captured or not
   for (const BlankSeen& seen : cov.blank_log) {
-    if (seen.decision == BlankDecision::blanked) t.count(seen.cycle + 2, seen.cycle + kEventSlack, cnt_blanked);
-    if (seen.decision == BlankDecision::reseeded)
-      t.count(seen.cycle + 2, seen.cycle + kEventSlack, cnt_blank_reseeds);
+    const uint64_t at = seen.cycle + kBlankEventDelay;
+    if (seen.decision == BlankDecision::blanked) t.count(at, at, cnt_blanked);
+    if (seen.decision == BlankDecision::reseeded) t.count(at, at, cnt_blank_reseeds);
   }
 
   // output spectra

@@ -18,6 +18,8 @@ namespace qh {
 // compared where the event is clear of its boundary by the bound
 constexpr uint64_t kEventSlack = 64;
 constexpr uint64_t kPassSlack = 1400;   // a close's outcome, counted from the hand-over that carries it
+// a blanked snapshot or a re-seed reaches its counter this many cycles after its beat 3 is accepted
+constexpr uint64_t kBlankEventDelay = 8;
 
 struct StatsSeen {
   std::vector<uint64_t> beats;
