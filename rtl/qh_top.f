@@ -37,6 +37,9 @@ rtl/qh_ingest_table.sv
 rtl/qh_ingest_clip.sv
 rtl/qh_ingest_capture.sv
 rtl/qh_ingest.sv
+rtl/qh_blank_snap.sv
+rtl/qh_blank_detect.sv
+rtl/qh_blank.sv
 rtl/qh_bf_delay.sv
 rtl/qh_bf_cmac.sv
 rtl/qh_bf_tree.sv
@@ -90,6 +93,7 @@ rtl/qh_regs_axil.sv
 rtl/qh_regs_events.sv
 rtl/qh_regs_results.sv
 rtl/qh_regs_record.sv
+rtl/qh_regs_blank.sv
 rtl/qh_regs_control.sv
 rtl/qh_regs.sv
 rtl/qh_top.sv
