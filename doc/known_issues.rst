@@ -88,9 +88,14 @@ Checks not run or not in CI
        projector's read select from the ``q_rvalid_beat`` flop to a
        ``wproj.q_rdata`` output. Its detailed routing took 14.1 GB within
        three minutes beside two other layouts and was stopped for memory.
-       The best figure is therefore the -28.2 ps estimate. The fix proposed
-       in the synthesis document (section Results) has not been made, and
-       the sub-unit needs a machine to itself for its detailed routing.
+       The read select is now registered once per 64 output bits. The
+       fourth attempt, on that RTL, passed global routing with an estimated
+       setup slack at WC of +8.4 ps and hold at BC of +0.2 ps, and its
+       detailed routing was killed by the out-of-memory killer at 24.3 GB in
+       its first iteration (synthesis document, section Results). The best
+       figure is therefore the +8.4 ps estimate, and the sub-unit needs a
+       machine to itself with fewer router threads for its detailed
+       routing.
    * - ``make ci`` run time
      - ``.ci/run`` from a clean clone took 42 minutes on two cores, which
        meets the aim of under 100. That run failed on the cover-point report

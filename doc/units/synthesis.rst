@@ -945,7 +945,33 @@ that the others could finish, so the sub-unit has no row in the table and
 its best figure is the -28.2 ps estimate. A copy of the ``q_rvalid_beat``
 flop beside each column of the quiescent RAM would take the fan-out tree off
 this path, and a register on ``wproj.q_rdata`` would take the output wire
-off it at a cycle of read latency for the projector. Neither has been made.
+off it at a cycle of read latency for the projector.
+
+The first of these is now made. ``qh_wstore_ram`` registers the read select
+once per 64 bits of ``wproj.q_rdata``, one-hot, in 24 groups of four flops
+that synthesis keeps apart (``keep`` on their ``always_ff`` blocks, without
+which yosys merged them into one). The read latency and the data are
+unchanged. The fourth attempt, on this RTL and alone on the machine apart from
+short simulations, gave these estimates.
+
+======================= ========= ========== ==========
+step                    instances setup WC   hold BC
+======================= ========= ========== ==========
+global placement        49,257    +112.7 ps  -11.0 ps
+detailed placement      49,259    +99.9 ps   -10.9 ps
+clock tree              51,401    +2.8 ps    +0.0 ps
+global routing, repair  52,026    +8.4 ps    +0.2 ps
+======================= ========= ========== ==========
+
+After global routing the worst setup path runs from the ``s1_valid`` input
+through the arbitration to the enable of a select register, and no endpoint
+fails. Detailed routing was killed by the kernel's out-of-memory killer after
+5 minutes 41 s, in its first iteration, with 24.3 GB resident on six threads.
+It had reported 44 pin-access failures (DRT-0255) at the ``rd_out`` and
+``wd_in`` pins of the quiescent macros. The sub-unit therefore still has no
+row in the table, and its best figure is the +8.4 ps estimate after global
+routing. A further attempt needs a machine to itself with fewer router
+threads, from the global-routing result.
 
 The port delays are taken from the clock at one flop of the design (the
 ``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), because

@@ -118,10 +118,11 @@ are taken from the clock at a flop of the design, so that port paths see the
 clock tree's insertion delay at both ends as on the chip. Of the 29 designs
 of the plan, 28 have been routed with this SDC, and every one of them meets
 every criterion (synthesis document, section Results). `wstore_ram`, the
-sub-unit of `qh_wstore` that holds its RAMs, has not been routed. In its third
-attempt global routing passed with an estimated setup slack at WC of
--28.2 ps on the projector's read select, and detailed routing was stopped for
-memory (known-issues list, section Checks not run or not in CI). So
+sub-unit of `qh_wstore` that holds its RAMs, has not been routed. With its
+read select now registered per 64 output bits, its fourth attempt passed
+global routing with an estimated setup slack at WC of +8.4 ps and hold at BC
+of +0.2 ps, and detailed routing was killed for memory at 24.3 GB
+(known-issues list, section Checks not run or not in CI). So
 `make -C syn pnr-report` fails on its missing report.
 
 | design | laid out as | cells | nets routed | router DRC | setup WC | hold BC | make target |
