@@ -550,6 +550,9 @@ build.
    * - cov_remap_short
      - slot 2 moved and slot 1 unmapped in mid window: short and unmapped outcomes, sums over both channels exact. Spectra 1 to 575 and 640 to 991 are cut, and the table writes fall in spectrum 599
      - short
+   * - cov_remap_start_pending
+     - slots 1 and 2 whose window starts (spectra 32 and 64) fall in cut spectra, so both starts wait for the first captured half at spectrum 1,040, and slot 1 moved to another channel at boundary 200. The schedule unit document (section Short windows) makes slot 1's window short, because the remap comes after its first spectrum, although the ACM starts the window after the move. The design must close slot 1 short and solve slot 2, the model likewise, and both records must be exact. Listed as a known failure, because the covariance model judges the window from the start it carries out and solves it
+     - short
    * - cov_stale_unmapped
      - slots 24 to 31 mapped, stale limit 3, three closes of every unmapped slot: no STALE status, interrupt or count, FAIL_COUNT as modelled. Spectra 1 to 1759, 2048 to 2783 and 3072 to 3775 are cut. The eight solves of a round run on whole spectra from a period before their first close to a period after their last, so no close finds the solver busy
      - short
@@ -1723,6 +1726,133 @@ Where the documents leave a choice, these tests assume the following.
 * Whether a statistics record and a covariance record come due in the same
   cycle cannot be seen at the ports, so the sweep checks one switch and
   exactly one record at every offset.
+
+Pulse blanking
+--------------
+
+The covariance model runs the 32 detectors of the specification, section Pulse
+blanking, on every complete snapshot of a mapped channel in stream order, with
+the parameters sampled at each boundary, and leaves a blanked snapshot out of
+its window. The bench writes the blanking registers clear of a boundary and
+mirrors each write into the model, and it logs every decision with the cycle in
+which the snapshot's beat 3 was accepted. The blanking counters are then held
+against the model with the outcome counters, and the export record's status
+beat carries the window's blanked count.
+
+Three helpers of ``dv/tb/blank_bench.h`` tie the design's timing to the model.
+
+=============== ===============================================================
+helper          use
+=============== ===============================================================
+counter watch   reads ``CNT_BLANKED`` and ``CNT_BLANK_RESEEDS`` in turn whenever
+                the read port is free and, after the run, holds each read
+                against the decisions whose beat 3 came at least 8 cycles
+                before its address handshake, so every decision is tied to its
+                counter event
+timed write     a register write whose handshake falls in a planned cycle, so
+                that it takes effect three cycles later. Its model side enters
+                the event stream just ahead of the first boundary that sees it
+                (the effect cycle for the blanking registers, one later for
+                ``TABLE_COMMIT``)
+timed read      a register read whose address handshake falls in a planned
+                cycle
+=============== ===============================================================
+
+A test that must place a write or an sos exactly holds the source at an sos,
+writes, and releases the sos at a planned cycle. Exact powers come from
+vectors with the same sample on every input, so that P = 32 (re^2 + im^2):
+S = 800 from (3, 4), 100 S from (30, 40).
+
+The long runs build their channels with the scene lanes (section Scenarios
+and reference projector). A DME lane adds pulse pairs at Poisson times, 3.5 us
+pulses 12 us apart, and every spectrum of 2.56 us that a pulse overlaps
+carries the burst at its full power with a random phase, which is the
+specification's picture of a burst filling one to three spectra. A lane that
+copies another without its pulses is placed one slot period later, so that its
+window holds the same samples. The amplitude budget includes the pulses, so a
+40 dB burst beside a 25 dB steady source does not clip.
+
+Tests
+~~~~~
+
+The short tests are in ``dv/tb/tests_blank.cpp`` and the long runs in
+``dv/tb/tests_blank_long.cpp``. Every short test holds every decision,
+accumulator, count and outcome against the model: the export records of its
+closes, the three blanking counters and the outcome counters at the end, and
+the counter watch through the run. Filler spectra are cut as in the solver
+tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 62 10
+
+   * - test
+     - checks
+     - list
+   * - blank_last_channel_peak
+     - channel 255 on slot 0 alone at one beat a cycle, bursts on 15% of spectra 1 to 199, so every decision arrives after its half has been handed over and the ACM reads the slot's blanked bit at its first row. The window takes all 208 whole spectra as kept or blanked snapshots (Design review, case 24)
+     - short
+   * - blank_across_overrun
+     - 32 slots at one beat a cycle, every other boundary an ACM overrun, hold 0 and bursts on a quarter of the snapshots of spectra 0 to 127 and 992 to 1130. Both a captured burst before a quiet uncaptured snapshot and a captured quiet snapshot before an uncaptured burst must occur in the windows of slots 0 to 3, whose records are exact (Design review, case 24)
+     - short
+   * - blank_remap_after_beat3
+     - slot 0 moved between channel 255 and channel 200, 36 times stronger, at every sixth boundary up to 114, ten times at the boundary right after channel 255's beat 3. Channel 200's first snapshot must seed each time in the model, where a surviving write-back would make it a detection (Design review, case 25)
+     - short
+   * - blank_restart_same_slot
+     - channels 0 and 1 on slots 0 and 1, spectra cut after channel 0 (snapshots of slot 0 four cycles apart) up to 300 and after channel 1 up to 600, with seven swaps of the two slots by a timed ``TABLE_COMMIT`` at the restart one cycle after channel 1's beat 3. The slot that held channel 1 must seed on channel 0 four cycles later (Design review, case 25, and interface document, section Where requests meet)
+     - short
+   * - blank_param_change_boundary
+     - ``THRESHOLD``, ``FLOOR``, ``HOLD``, ``RUN``, ``SHIFT`` and ``ENABLE`` both ways, each written by a timed write taking effect in the cycle of a boundary's sos and, in a second trial, one cycle later, on channel 0 whose snapshot starts there. The snapshots of each trial make the two placements decide one snapshot differently, and the model's decision there must be the one its placement gives. ``THRESHOLD`` is then changed between beats 1 and 2 of channel 100, whose snapshot must keep the value of its boundary (Design review, case 25)
+     - short
+   * - blank_seed_on_burst
+     - seeds on a burst of 100 S by an enable, a remap and a re-seed at the run limit, each followed by 12 or 13 snapshots of S and a second burst. The model's detector must give 13 as the fewest kept snapshots at T = 8, as the specification's table does, and the second burst must be kept after 12 and blanked after 13 (Design review, case 23)
+     - short
+   * - blank_shortest_spectrum_32_slots
+     - 32 slots at N_int 1024, whole spectra from 991 at a fixed sos period. Runs forked there with blanking disabled find by binary search the shortest period with no ACM overrun over 68 spectra that include slot 0's close and export. The run then enables blanking with bursts on every slot and goes on at that period through three closes with no ACM overrun (Design review, case 26)
+     - short
+   * - blank_mode_changes
+     - three runs from reset. ``ENABLE`` toggled and every field and ``BLANK_LIMIT`` changed inside the windows of two slots. A close spectrum aborted after the slot's snapshot, so the close rides with the next window's start on a burst: the old window closes with its own counts and the new one holds the blanked snapshot alone, while a burst on another slot's close spectrum counts in its closing window. Two windows of bursts alone, 7 with ``BLANK_LIMIT`` 3 (outcome blanked, ``LAST_OUTCOME`` 5) and 8 with ``BLANK_LIMIT`` 8 (solved at rank 0 with no iteration), and an all-zero window whose nonzero close snapshot is a detection from a mean of zero
+     - short
+   * - blank_reset_mid_burst
+     - reset held 16 cycles from beat 2 of a burst snapshot inside a blanked run, ``BLANK_CONTROL`` written and ``BLANK_RUN`` read in the first cycle after it, both taken there. The other registers read their reset values and the counters zero, and a run against a fresh model seeds on its first snapshot
+     - short
+   * - blank_registers
+     - reset values and field masks of the four registers. With channel 2's beat 3 at sos + 11, a burst's counter event reaches ``CNT_BLANKED`` (and, at L = 0, ``CNT_BLANK_RESEEDS``) at sos + 19: reads with their handshake at sos + 18, 19 and 20 and clears taking effect there are held to the counter rules. A statistics record captured clear of every event has FORMAT 2, 161 beats and the counters in beats 158 and 159, the export status beat carries the blanked count, and ``CNT_OUTCOME_BLANKED`` counts the blanked close and is cleared by any value
+     - short
+
+Long runs
+~~~~~~~~~
+
+The long runs use 4,096-spectrum windows at one beat a cycle, the solver at
+four columns, eight iterations and alpha 4, and the reset blanking values
+(T = 8, a = 10, H = 1, L = 8) unless a row says otherwise. Suppression is
+measured from the committed bank read back over the memory window, as the
+worst beam's interferer power over its power with the quiescent weights.
+Every run also holds its records, counters and ranks against the model and the
+reference projector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - run
+     - figures
+   * - blank_dme_one_steady
+     - a 25 dB steady source and DME at 40 dB, about 2,700 pairs a second, on slot 0, and the same samples without the pulses on slot 1. Held: rank 1, suppression of the steady source of 40 dB or more, and within 1 dB of slot 1's. After a reset the pulsed lane runs again with blanking disabled, and its rank and suppression are printed
+   * - blank_dme_four_steady
+     - four steady sources at 40, 30, 20 and 10 dB (the first two exactly orthogonal) and DME at 40 dB, beside the copy without pulses, at T = 1.5, because the steady total is 1.1 times the burst. Held: rank 4 and each source's suppression within 1 dB of the copy's
+   * - blank_weak_dme_beside_steady
+     - steady sources at 40, 20, 15 and 10 dB with a 30 dB DME at T = 8, beside the copy without pulses. Printed: both ranks, the blanked count and each source's suppression
+   * - blank_false_noise
+     - 32 channels of noise alone for 4,096 spectra with the schedule stopped, T = 1.5 and H = 0. The count of blanked snapshots is held within four standard deviations of the specification's 6.3e-3 for the mean over kept snapshots
+   * - blank_false_steady
+     - the same with one noise-like steady source at 30 dB on every channel at T = 8, against the specification's 3.4e-4
+   * - blank_level_sweep
+     - eight slots with a noise-like 25 dB source and DME at 27, 30, 33, 35, 37, 40, 43 and 45 dB on unloaded channels, T = 8. Printed: each window's burst snapshots and the share its record counts as blanked, against the detection limit of (T - 1) times the steady power, 33.5 dB
+   * - blank_onset
+     - a 30 dB source switching on at spectrum 3,968 of the first window. Held: at most L snapshots blanked and one re-seed, and the next window's rank and suppression within 1 dB of a run forked before the onset with blanking disabled. Only spectrum 0 and the spectra from 3,840 on are whole
+   * - blank_release_targets
+     - the release 1.0 targets with blanking on. Four interferers at 20 to 35 dB and DME at 40 dB at T = 2.5, N_int 1024, one beat a cycle up to spectrum 1,000 and the nominal rate after: rank 4 at eight iterations and the close to the first spectrum on new weights within 40,000 cycles. Then, after a reset, 32 slots with bursts at the nominal rate for 1,000 spectra with output ready at 80% random: no dropped spectrum and every spectrum bit-exact
 
 Cover points
 ------------

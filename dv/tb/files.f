@@ -30,3 +30,7 @@ dv/tb/tests_ring_meet.cpp
 dv/tb/tests_window_wait.cpp
 dv/tb/scene_bench.cpp
 dv/tb/tests_solver_params.cpp
+dv/tb/blank_bench.cpp
+dv/tb/tests_blank.cpp
+dv/tb/tests_blank_long.cpp
+dv/tb/tests_window_short.cpp

@@ -123,6 +123,12 @@ std::vector<Reg> register_map() {
       {"SOLVER_TOLERANCE", QH_SOLVER_TOLERANCE, Access::rw, 0, QH_SOLVER_TOLERANCE_VALUE_MASK},
       {"SOLVER_COLLAPSE", QH_SOLVER_COLLAPSE, Access::rw, 0, QH_SOLVER_COLLAPSE_VALUE_MASK},
       {"SOLVER_ALPHA", QH_SOLVER_ALPHA, Access::rw, 0, QH_SOLVER_ALPHA_VALUE_MASK},
+      {"BLANK_CONTROL", QH_BLANK_CONTROL, Access::rw, QH_BLANK_CONTROL_RESET,
+       QH_BLANK_CONTROL_ENABLE_MASK | QH_BLANK_CONTROL_THRESHOLD_MASK | QH_BLANK_CONTROL_SHIFT_MASK |
+           QH_BLANK_CONTROL_HOLD_MASK},
+      {"BLANK_RUN", QH_BLANK_RUN, Access::rw, QH_BLANK_RUN_RESET, QH_BLANK_RUN_VALUE_MASK},
+      {"BLANK_FLOOR", QH_BLANK_FLOOR, Access::rw, 0, QH_BLANK_FLOOR_VALUE_MASK},
+      {"BLANK_LIMIT", QH_BLANK_LIMIT, Access::rw, QH_BLANK_LIMIT_RESET, QH_BLANK_LIMIT_VALUE_MASK},
       {"TABLE_WRITE", QH_TABLE_WRITE, Access::rw, 0,
        QH_TABLE_WRITE_CHANNEL_MASK | QH_TABLE_WRITE_SLOT_MASK | QH_TABLE_WRITE_MAP_MASK},
       {"TABLE_COMMIT", QH_TABLE_COMMIT, Access::wo, 0, QH_TABLE_COMMIT_GO_MASK},
@@ -154,7 +160,7 @@ std::vector<Reg> register_map() {
                             "CNT_OUTCOME_CLIPPED", "CNT_OUTCOME_OVERRUN", "CNT_SATURATIONS", "CNT_EXPORT_DONE",
                             "CNT_EXPORT_SKIPPED", "CNT_EXPORT_TRUNCATED", "CNT_WRITE_ERRORS", "CNT_RING_ERRORS",
                             "CNT_WEIGHT_GROUPS", "CNT_SOLVES_DONE", "CNT_STALE_EVENTS", "CNT_STATS_DONE",
-                            "CNT_STATS_SKIPPED"};
+                            "CNT_STATS_SKIPPED", "CNT_BLANKED", "CNT_BLANK_RESEEDS", "CNT_OUTCOME_BLANKED"};
   for (unsigned n = 0; n < sizeof counters / sizeof counters[0]; ++n)
     map.push_back({counters[n], QH_CNT_FIRST + 4 * n, Access::wc, 0, ~0u});
   for (unsigned s = 0; s < kSlots; ++s) map.push_back({"SLOT_STATUS" + num(s), QH_SLOT_STATUS(s), Access::ro, 0, ~0u});
