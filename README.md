@@ -4,12 +4,14 @@ Quahog-RFI is a 32-input, 8-beam spatial RFI-nulling beamformer in
 SystemVerilog for one 600 MHz clock on ASAP7. It forms beams in 256 coarse
 channels and, in up to 32 of them, estimates up to four interferers from the
 channel's own array covariance and projects them out of the beam weights.
-This is release 1.0 (the VERSION register reads 0x00010000). What it does not
-yet meet is in the known-issues list.
+This is release 1.0 (the VERSION register reads 0x00010000) with the pulse
+blanking of release 1.1 built and tested at the top level, ahead of its
+sign-off runs. What it does not yet meet is in the known-issues list.
 
 ```
  s_axis ──► qh_ingest ──beats──► qh_bf ──► output FIFO ──► m_axis
-              │  snapshots          ▲ 64 weights a cycle
+              │  ▲  snapshots       ▲ 64 weights a cycle
+              │  └── blank tags ◄── qh_blank (burst detectors, one per slot)
               ▼                     │
            qh_acm ◄── qh_sched ───► qh_wstore ◄── qh_dma ◄──► m_axi
               │  close readout      ▲ idle-bank rows     ▲ export
@@ -32,6 +34,11 @@ yet meet is in the known-issues list.
   Gram-Schmidt on two pipelined 18x18 complex MACs, rank decision against the
   noise eigenvalue, warm start per slot, projection w' = w - Q(Q^H w) with
   per-beam requantization, and a bank switch at a spectrum boundary.
+- Pulse blanking ahead of the covariance: one burst detector per slot on the
+  snapshot power, with a running mean, threshold, floor, hold, run limit and
+  re-seed. A blanked snapshot is left out of its window and counted, a window
+  with too many is not solved, and the beam output is never blanked. Off at
+  reset, so release 1.0 behaviour holds until software enables it.
 - Host weight loads from a descriptor ring, per-slot covariance export and
   periodic statistics records (counters, clip counters, and each slot's state,
   rank and eigenvalue estimates, all captured at one spectrum boundary) over
