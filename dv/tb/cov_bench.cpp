@@ -166,25 +166,21 @@ void CovBench::blank(const qh_model::BlankConfig& config) {
 
 void CovBench::blank_control(uint32_t value) {
   write_clear_of_boundary(*this, QH_BLANK_CONTROL, value);
-  check_blank_counters = true;
   host_event([value](qh_model::CovModel& m) { m.write_blank_control(value); });
 }
 
 void CovBench::blank_run(unsigned limit) {
   write_clear_of_boundary(*this, QH_BLANK_RUN, limit);
-  check_blank_counters = true;
   host_event([limit](qh_model::CovModel& m) { m.write_blank_run(limit); });
 }
 
 void CovBench::blank_floor(uint32_t floor) {
   write_clear_of_boundary(*this, QH_BLANK_FLOOR, floor);
-  check_blank_counters = true;
   host_event([floor](qh_model::CovModel& m) { m.write_blank_floor(floor); });
 }
 
 void CovBench::blank_limit(unsigned limit) {
   write_clear_of_boundary(*this, QH_BLANK_LIMIT, limit);
-  check_blank_counters = true;
   host_event([limit](qh_model::CovModel& m) { m.write_blank_limit(limit); });
 }
 
@@ -571,9 +567,6 @@ void CovBench::check_outcome_counters() {
   };
   std::string mismatches;
   for (const Row& row : rows) {
-    if (!check_blank_counters && (row.address == QH_CNT_OUTCOME_BLANKED || row.address == QH_CNT_BLANKED ||
-                                  row.address == QH_CNT_BLANK_RESEEDS))
-      continue;
     // without tracking the model hears only of the commits a test reports
     if (!track_ && (row.address == QH_CNT_COMMITS_APPLIED || row.address == QH_CNT_COMMITS_DISCARDED)) continue;
     const uint32_t seen = h.axil.read(row.address);

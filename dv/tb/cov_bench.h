@@ -120,8 +120,6 @@ class CovBench {
   std::vector<CommitSeen> commits;
   // every decision other than off, with the cycle of its beat 3
   std::vector<BlankSeen> blank_log;
-  // the counters of pulse blanking are read by check_outcome_counters, set by any blank register write
-  bool check_blank_counters = false;
   void stop_feeding() { spectra_to_push_ = pushed_; }
   uint64_t pushed() const { return pushed_; }
 
