@@ -1808,7 +1808,7 @@ tests.
      - seeds on a burst of 100 S by an enable, a remap and a re-seed at the run limit, each followed by 12 or 13 snapshots of S and a second burst. The model's detector must give 13 as the fewest kept snapshots at T = 8, as the specification's table does, and the second burst must be kept after 12 and blanked after 13 (Design review, case 23)
      - short
    * - blank_shortest_spectrum_32_slots
-     - 32 slots at N_int 1024, whole spectra from 991 at a fixed sos period. Runs forked there with blanking disabled find by binary search the shortest period with no ACM overrun over 68 spectra that include slot 0's close and export. The run then enables blanking with bursts on every slot and goes on at that period through three closes with no ACM overrun (Design review, case 26)
+     - 32 slots at N_int 1024, whole spectra from 991 at a fixed sos period. Runs forked there with blanking disabled find by binary search the shortest period with no ACM overrun over 68 spectra that include slot 0's close and export. The run then enables blanking with bursts on every slot and goes on at that period through three closes with no ACM overrun (Design review, case 26). Seeds 1 and 2 find 1,138 cycles
      - short
    * - blank_mode_changes
      - three runs from reset. ``ENABLE`` toggled and every field and ``BLANK_LIMIT`` changed inside the windows of two slots. A close spectrum aborted after the slot's snapshot, so the close rides with the next window's start on a burst: the old window closes with its own counts and the new one holds the blanked snapshot alone, while a burst on another slot's close spectrum counts in its closing window. Two windows of bursts alone, 7 with ``BLANK_LIMIT`` 3 (outcome blanked, ``LAST_OUTCOME`` 5) and 8 with ``BLANK_LIMIT`` 8 (solved at rank 0 with no iteration), and an all-zero window whose nonzero close snapshot is a detection from a mean of zero
@@ -1853,6 +1853,51 @@ reference projector.
      - a 30 dB source switching on at spectrum 3,968 of the first window. Held: at most L snapshots blanked and one re-seed, and the next window's rank and suppression within 1 dB of a run forked before the onset with blanking disabled. Only spectrum 0 and the spectra from 3,840 on are whole
    * - blank_release_targets
      - the release 1.0 targets with blanking on. Four interferers at 20 to 35 dB and DME at 40 dB at T = 2.5, N_int 1024, one beat a cycle up to spectrum 1,000 and the nominal rate after: rank 4 at eight iterations and the close to the first spectrum on new weights within 40,000 cycles. Then, after a reset, 32 slots with bursts at the nominal rate for 1,000 spectra with output ready at 80% random: no dropped spectrum and every spectrum bit-exact
+
+The figures below are from seed 1, run two at a time (``JOBS=2``) on a shared
+8-core machine. Both misses come from the detector as specified, which the
+design follows bit for bit: the model makes the same decisions.
+
+============================ ======================================================== ===============
+run                          result                                                   wall, processor
+============================ ======================================================== ===============
+blank_dme_one_steady         rank 2 (missed), -47.1 dB (met), 3.5 dB short of the     129 s, 124 s
+                             copy's -50.7 dB (missed); 184 blanked, 3 re-seeds.
+                             Blanking disabled: rank 2, -49.3 dB
+blank_dme_four_steady        rank 4 (met). -61.4, -53.1, -40.5 and -35.4 dB against   59 s, 50 s
+                             the copy's -54.1, -55.2, -39.6 and -35.4 dB, so the two
+                             strongest sources miss the 1 dB agreement
+blank_weak_dme_beside_steady nothing blanked, rank 4 in both lanes. -60.9, -38.7,     65 s, 52 s
+                             -37.8 and +0.6 dB against -58.1, -41.3, -37.7 and
+                             -38.7 dB: the DME takes the 10 dB source's column
+blank_false_noise            6.51e-3 from spectrum 1,024 on (6.75e-3 over the whole   66 s, 50 s
+                             run), against 6.3e-3
+blank_false_steady           3.56e-4 from spectrum 1,024 on (4.65e-4 over the whole   69 s, 49 s
+                             run), against 3.4e-4
+blank_level_sweep            burst snapshots blanked at 27 to 45 dB: 0, 0, 23%,       74 s, 62 s
+                             100%, 100%, 100%, 100% and 97%
+blank_onset                  8 blanked, 1 re-seed, rank 1 and -47.1 dB in the next    123 s, 119 s
+                             window with and without blanking
+blank_release_targets        26,112 cycles from close to new weights, no drop in      47 s, 31 s
+                             1,000 spectra
+============================ ======================================================== ===============
+
+In blank_dme_one_steady two pulse pairs overlap often enough that a blanked
+run reaches L = 8, and the detector then re-seeds on a burst and keeps the
+bursts that follow until its mean has come down. Two burst snapshots enter the
+window, and each is worth about 80 times the noise eigenvalue, so the rank
+becomes 2. With the same stimulus the model leaks nothing at L = 12, and with
+seeds 2 and 3 nothing at L = 8. Seed 2 gives rank 1 and -47.3 dB, 3.1 dB
+better than its copy (-44.2 dB), and the reference projector's worst beams on
+the two windows differ by about 2 dB as well (-47.7 and -45.8 dB): losing 5%
+of its snapshots moves a null of about 45 dB by a few dB. In
+blank_dme_four_steady the reference projector's figures for the strongest
+source agree within 2 dB beam by beam between the two windows, while the
+design's, at -54 to -85 dB, lie near the floor that the solver's fixed-point
+arithmetic and the 12-bit weights leave and differ by up to 30 dB in one beam. Seed
+2 of blank_dme_four_steady leaks as well, and its fifth eigenvalue, at half the
+fourth, keeps eight iterations from settling the subspace, so ||Q^H w'||
+reaches 2^-7.9 against the reference.
 
 Cover points
 ------------
