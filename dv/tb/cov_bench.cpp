@@ -567,6 +567,9 @@ void CovBench::check_outcome_counters() {
   };
   std::string mismatches;
   for (const Row& row : rows) {
+    if (!check_blank_counters && (row.address == QH_CNT_OUTCOME_BLANKED || row.address == QH_CNT_BLANKED ||
+                                  row.address == QH_CNT_BLANK_RESEEDS))
+      continue;
     // without tracking the model hears only of the commits a test reports
     if (!track_ && (row.address == QH_CNT_COMMITS_APPLIED || row.address == QH_CNT_COMMITS_DISCARDED)) continue;
     const uint32_t seen = h.axil.read(row.address);

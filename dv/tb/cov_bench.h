@@ -120,6 +120,8 @@ class CovBench {
   std::vector<CommitSeen> commits;
   // every decision other than off, with the cycle of its beat 3
   std::vector<BlankSeen> blank_log;
+  // cleared by a test whose host writes clear the blanking counters behind the model
+  bool check_blank_counters = true;
   void stop_feeding() { spectra_to_push_ = pushed_; }
   uint64_t pushed() const { return pushed_; }
 

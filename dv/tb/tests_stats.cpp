@@ -1052,19 +1052,20 @@ QH_TEST(stats_model_layout, 1000) {
   }
   record.status_sequence = 0xbeef;
   const auto beats = record.pack();
-  require(beats[0] == 0x123456780001beefull, "header beat");
+  require(beats[0] == 0x123456780002beefull, "header beat");
   require(beats[1] == 0x0000100100001000ull && beats[13] == 0x0000000000001018ull, "counter beats");
   require(beats[14] == 0x0000200100002000ull && beats[29] == 0x0000201f0000201eull, "clip beats");
   require(beats[30] == 0x8000000000003000ull && beats[31] == 0x4000004040000000ull, "slot 0 beats");
   require(beats[157] == (0x40000000ull + 64 * (8 * 31 + 4)), "slot 31 sigma^2 beat");
-  require(beats[158] == 0xbeef000000000001ull, "status beat");
+  require(beats[158] == 0x0000101a00001019ull && beats[159] == 0x000000000000101bull, "blanking counter beats");
+  require(beats[160] == 0xbeef000000000001ull, "status beat");
 
   StatsRecord back;
   require(StatsRecord::unpack(beats.data(), &back), "reserved bits reported in a packed record");
   require(back.pack() == beats, "unpack does not invert pack");
-  for (int beat : {0, 13, 61, 158}) {
+  for (int beat : {0, 13, 61, 159, 160}) {
     auto damaged = beats;
-    damaged[beat] ^= beat == 0 ? 0x80000000ull : beat == 158 ? 0x2ull : 0x8000000000000000ull;
+    damaged[beat] ^= beat == 0 ? 0x80000000ull : beat == 160 ? 0x2ull : 0x8000000000000000ull;
     require(!StatsRecord::unpack(damaged.data(), &back), "reserved bit in beat " + std::to_string(beat) + " not seen");
   }
 
