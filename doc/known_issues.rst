@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Every feature of the first release is built. The targets not yet met or not
-yet measured, the failing tests and the weaknesses found by reasoning or by a
-probe are listed here until they are fixed, and none of them fails CI.
+Every feature of the first release is built, and so is the pulse blanking of
+release 1.1, whose sign-off runs are not finished. The targets not yet met or
+not yet measured, the failing tests and the weaknesses found by reasoning or
+by a probe are listed here until they are fixed, and none of them fails CI.
 
 Failing tests
 -------------
@@ -50,6 +51,43 @@ eigenvectors of its own block-floating-point triangle in the cases examined.
      - Beam 7 gives -28.5 dB against -34.8 dB for the double-precision
        projector. That projector's weights rounded by the same rule give
        -28.5 dB.
+
+Two of the pulse-blanking long runs miss their targets and are listed as
+known failures in ``dv/tb/tests_long.list``. Both run at the reset
+parameters (T = 8, a = 10, H = 1, L = 8), and every blank decision, sum and
+count in them equals the model, so the misses come from the detection rule
+and its parameters, not from the design's arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``blank_dme_one_steady``
+     - One steady interferer at 25 dB INR with DME pulse pairs at 40 dB INR.
+       With blanking on the solve finds rank 2 against the target of 1,
+       because part of the pulse energy is kept (second eigenvalue 160 times
+       the noise, against 8,000 times with blanking off). The model's own
+       count on the generator's pulses shows why: faded spectra of a
+       noise-like pulse and spectra that a pulse only touches at an edge stay
+       below T times the mean. Suppression of the steady interferer is
+       -47.1 dB, which meets -40 dB but is 3.6 dB short of the -50.7 dB of the
+       same seed's run without pulses (target within 1 dB). With blanking off
+       the rank is 2 and the suppression -49.3 dB.
+   * - ``blank_dme_four_steady``
+     - Four steady interferers at 10 to 40 dB INR with the same pulses. The
+       rank is 4 as required. The 40 dB DME lies below (T - 1) times the
+       steady total, so the detector does not blank it (specification,
+       section False blanking and detection limit). Suppression against the
+       run without pulses is -7.3 dB (40 dB source, -61.4 against -54.1 dB)
+       and +2.0 dB (30 dB source, -53.1 against -55.2 dB), both outside the
+       1 dB target, and within 1 dB for the 20 and 10 dB sources.
+
+The short test ``cov_remap_start_pending`` is a known failure of the
+covariance model, not of the design. A remap that lands while a window's
+start mark is pending after an aborted spectrum makes the window short, as the
+schedule unit document gives and the design does, and the model solves it.
 
 The short test ``solver_projection_saturation`` in ``dv/tb/tests.list`` is a
 known failure against the invariant that ||Q^H w'|| stays below 2^-10 of
@@ -109,12 +147,21 @@ Checks not run or not in CI
        loaded machine, of which yosys took 65 minutes. That is not well under
        an hour. Keeping the units as modules was the second attempt, after a
        flat run stopped in ABC, and 67 minutes stands as the best figure.
+   * - Pulse-blanking sign-off
+     - Release 1.1 is not declared, and VERSION still reads 1.0. Of the
+       layout designs whose RTL pulse blanking changed, ``qh_blank``,
+       ``qh_sched`` and ``qh_dma`` meet every criterion (README, section
+       Layout results). ``qh_acm_ctrl`` and ``qh_regs_control`` are given
+       there with the state they reached in this release's runs, and
+       ``ingest_reduced`` has not been laid out on the changed
+       ``qh_ingest``. ``make synth``, ``make gate-test`` and
+       ``make gate-reset`` have not been run on the RTL with blanking.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-test`` pass on the ``make synth``
-       netlist, which predates the latest changes to ``qh_regs``,
-       ``qh_dma``, ``qh_sched``, ``qh_wstore``, ``qh_mvu`` and ``qh_mgs``
-       (synthesis document, section Not run), but only ``beam_unloaded_zero`` with seed 1 has run at gate
-       level. The Verilator run models the combinational cells by their
+       netlist, which predates pulse blanking and the latest changes to
+       ``qh_regs``, ``qh_dma``, ``qh_sched``, ``qh_wstore``, ``qh_mvu`` and
+       ``qh_mgs`` (synthesis document, section Not run), but only
+       ``beam_unloaded_zero`` with seed 1 has run at gate level. The Verilator run models the combinational cells by their
        Liberty functions rather than the platform's Verilog models, and no
        gate-level run simulates delays. ``make gate-test`` takes 20 to 30
        minutes and ``make gate-reset`` needs 7.4 GB.
@@ -205,6 +252,28 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Weak bursts beside a strong steady source
+     - Detection is on the total snapshot power, so a burst below about
+       (T - 1) times the steady total is not blanked. In
+       ``blank_weak_dme_beside_steady`` (steady sources at 40, 20, 15 and
+       10 dB INR, a 30 dB DME) no snapshot is blanked, the DME takes a column
+       and the 10 dB source is left at +0.6 dB, against -38.7 dB without the
+       pulses. ``blank_level_sweep`` against a 25 dB steady source blanks no
+       burst at 27 and 30 dB, 23% at 33 dB and every burst from 35 dB up. A
+       clipped snapshot is not made a detection, because a steady source that
+       clips would then be blanked throughout.
+   * - Low thresholds
+     - The mean is updated by kept snapshots only, so with a dominant
+       noise-like steady source and T of 2 or less it falls until the run
+       limit re-seeds it, and far more snapshots are blanked than the e^-T of
+       an exact mean (specification, section False blanking and detection
+       limit). The model blanked 39% of the snapshots with 18 re-seeds at
+       T = 2 on a 40 dB noise-like source.
+   * - Area of ``qh_blank``
+     - The detector bank synthesizes to 23,250 cells (3,066 um2), against
+       the few thousand cells of the architecture's estimate. Its 32 detector
+       states are flops with a 32-way read select and a write decode on every
+       field.
    * - Group after an input stop inside its channel
      - A weight-load group for channel c waits while the last weight read was
        beat 0, 1 or 2 of c. If the input stops inside c's four beats, the group
