@@ -185,7 +185,7 @@ gate-reset: gate-inputs
 # The stages draw on one pool of JOBS make slots and start in this order, so that the
 # longest chain (top build, then cov_full_scale_16384) starts first. Each verilator build
 # compiles on a quarter of the slots, to bound the memory of builds that overlap.
-CI_STAGES := test-long coverage formal lint elab mutants-ci
+CI_STAGES := test-long coverage formal lint elab mutants-ci model-tests
 CI_BUILD_JOBS := $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 
 .PHONY: $(CI_STAGES:%=stage-%)

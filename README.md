@@ -62,7 +62,8 @@ the ASAP7 build. `make elab` has Yosys read the whole design and reject any
 latch, combinational loop, undriven or multiply driven net. `make test` runs
 the unit benches and the top-level tests in `dv/tb/tests.list`, and
 `make test-long` the long runs in `dv/tb/tests_long.list` (the nine
-4,096-spectrum solver runs and `cov_full_scale_16384`). `make coverage` runs
+4,096-spectrum solver runs, `cov_full_scale_16384` and the eight
+pulse-blanking runs). `make coverage` runs
 the same benches and list with coverage on, `make formal` the SymbiYosys
 proofs, and `make mutants` the mutation table. `make synth`, `make storage` and
 `make pnr` run the ASAP7 flow (see the synthesis document). `make gate`
@@ -70,8 +71,9 @@ takes the `make synth` netlist through reset from X in Icarus and through
 the short top-level test `beam_unloaded_zero` in Verilator.
 
 The test command of this repository is `make ci` (lint, elab, coverage with
-its cover point report, formal, the long runs of `make test-long` and the
-mutants of the units in `dv/mutants/ci_units`), which `.ci/run` calls after
+its cover point report, formal, the long runs of `make test-long`, the
+mutants of the units in `dv/mutants/ci_units` and the self-tests of the
+model, `make model-tests`), which `.ci/run` calls after
 installing what is missing. Its stages share one pool of `JOBS`
 make job slots, one for each core by default, and the top-level runs start
 longest first. It prints the wall and processor time of each stage and of
@@ -102,6 +104,13 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | full qh_top before placement: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 709,592 cells, 223,844 um2, +111.1 ps (qh_mgs Newton step), +11.6 ps, on the RTL before the latest changes to `qh_regs`, `qh_dma`, `qh_sched`, `qh_wstore`, `qh_mvu` and `qh_mgs` | `make synth` |
 | synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (30 minutes on a loaded machine) | `make gate-test` |
 | synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (8 minutes) | `make gate-reset` |
+| pulse blanking, one steady interferer at 25 dB INR with DME pairs at 40 dB INR, 2,700 pairs a second: rank and suppression of the steady interferer | rank 1, -40 dB and within 1 dB of the run without pulses | blanking on: rank 2, -47.1 dB against -50.7 dB without pulses; blanking off: rank 2, -49.3 dB | `make test-long` (blank_dme_one_steady) |
+| pulse blanking, four steady interferers at 40, 30, 20 and 10 dB INR with the same pulses | rank 4, each within 1 dB of the run without pulses | rank 4; -61.4, -53.1, -40.5 and -35.4 dB against -54.1, -55.2, -39.6 and -35.4 dB | `make test-long` (blank_dme_four_steady) |
+| false blanks, noise only at T = 1.5, and one noise-like steady source at 30 dB INR at T = 8 | the specification's rates, 6.3e-3 and 3.4e-4 | 6.5e-3 and 3.6e-4 | `make test-long` (blank_false_noise, blank_false_steady) |
+| bursts blanked against a 25 dB noise-like steady source at T = 8, DME at 27 to 45 dB INR | where blanking starts (specification: about 33.5 dB) | none at 27 and 30 dB, 23% at 33 dB, all from 35 dB (96% at 45 dB) | `make test-long` (blank_level_sweep) |
+| steady sources at 40, 20, 15 and 10 dB INR with a 30 dB DME | rank and suppression given | no snapshot blanked, rank 4, the 10 dB source at +0.6 dB against -38.7 dB without the DME | `make test-long` (blank_weak_dme_beside_steady) |
+| interferer switching on mid-window with blanking on | at most L = 8 blanked, one re-seed, next window within 1 dB of blanking off | 8 blanked, 1 re-seed, -47.1 dB in both | `make test-long` (blank_onset) |
+| release 1.0 targets with blanking on: drops at 80% random ready over 1,000 spectra, and window close to committed weights at rank 4 with eight iterations | 0 and 40,000 cycles | 0 and 26,112 cycles | `make test-long` (blank_release_targets) |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 (3,361,664 with the eigenvalue arrays of qh_regs counted whole, as before they were split into two banks) | `make storage` |
 | line and branch coverage of the RTL | 90% | 98.6% and 96.6% | `make ci` (its coverage stage, the same runs as `make coverage`) |
 | cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make ci` (its coverage stage) |
@@ -149,14 +158,15 @@ of +0.2 ps, and detailed routing was killed for memory at 24.3 GB
 | qh_mvu_datapath | sub-unit of qh_mvu | 6,713 | 8,165 of 8,165 | 0 | +190.6 ps | +0.0 ps | `make pnr` |
 | qh_bf_acc | sub-unit of qh_bf | 8,260 | 8,715 of 8,715 | 0 | +325.0 ps | +23.8 ps | `make pnr` |
 | qh_bf_out | sub-unit of qh_bf | 9,209 | 11,052 of 11,052 | 0 | +104.2 ps | +5.4 ps | `make pnr` |
-| qh_dma | whole | 10,354 | 12,552 of 12,552 | 0 | +106.2 ps | +0.0 ps | `make pnr` |
+| qh_dma | whole | 10,299 | 12,584 of 12,584 | 0 | +64.7 ps | +0.0 ps | `make pnr` |
 | qh_acm_rdport | sub-unit of qh_acm | 12,593 | 16,175 of 16,175 | 0 | +364.0 ps | +35.0 ps | `make pnr` |
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
-| qh_sched | whole | 12,582 | 13,934 of 13,934 | 0 | +48.5 ps | +26.7 ps | `make pnr` |
+| qh_sched | whole | 12,618 | 13,981 of 13,981 | 0 | +91.8 ps | +22.8 ps | `make pnr` |
 | qh_regs_control | sub-unit of qh_regs | 15,997 | 17,629 of 17,629 | 0 | +242.7 ps | +11.4 ps | `make pnr` |
 | qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
 | qh_wstore_bank | sub-unit of qh_wstore | 16,795 | 16,753 of 16,753 | 0 | +10.2 ps | +34.3 ps | `make pnr` |
 | qh_regs_results | sub-unit of qh_regs (one of 2) | 20,607 | 20,227 of 20,227 | 0 | +17.5 ps | +12.7 ps | `make pnr` |
+| qh_blank | whole | 23,250 | 22,243 of 22,243 | 0 | +246.6 ps | +24.0 ps | `make pnr` |
 | qh_bfp | whole | 23,491 | 27,173 of 27,173 | 0 | +202.2 ps | +4.4 ps | `make pnr` |
 | qh_mgs | whole | 25,491 | 27,011 of 27,011 | 0 | +140.9 ps | +6.9 ps | `make pnr` |
 | qh_proj_reduced | qh_proj at 4 beams | 32,374 | 34,125 of 34,125 | 0 | +107.3 ps | +28.0 ps | `make pnr` |
