@@ -1802,7 +1802,7 @@ tests.
      - channels 0 and 1 on slots 0 and 1, spectra cut after channel 0 (snapshots of slot 0 four cycles apart) up to 300 and after channel 1 up to 600, with seven swaps of the two slots by a timed ``TABLE_COMMIT`` at the restart one cycle after channel 1's beat 3. The slot that held channel 1 must seed on channel 0 four cycles later (Design review, case 25, and interface document, section Where requests meet)
      - short
    * - blank_param_change_boundary
-     - ``THRESHOLD``, ``FLOOR``, ``HOLD``, ``RUN``, ``SHIFT`` and ``ENABLE`` both ways, each written by a timed write taking effect in the cycle of a boundary's sos and, in a second trial, one cycle later, on channel 0 whose snapshot starts there. The snapshots of each trial make the two placements decide one snapshot differently, and the model's decision there must be the one its placement gives. ``THRESHOLD`` is then changed between beats 1 and 2 of channel 100, whose snapshot must keep the value of its boundary (Design review, case 25)
+     - ``THRESHOLD``, ``FLOOR``, ``HOLD``, ``RUN``, ``SHIFT`` and ``ENABLE`` both ways, each written by a timed write taking effect in the cycle of a boundary's sos and, in a second trial, one cycle later, on channel 0 whose snapshot starts there, with channel 255's snapshot in flight. The snapshots of each trial make the two placements decide one snapshot differently, and the model's decision there must be the one its placement gives. ``THRESHOLD`` is then changed between beats 1 and 2 of channel 100, whose snapshot must keep the value of its boundary (Design review, case 25)
      - short
    * - blank_seed_on_burst
      - seeds on a burst of 100 S by an enable, a remap and a re-seed at the run limit, each followed by 12 or 13 snapshots of S and a second burst. The model's detector must give 13 as the fewest kept snapshots at T = 8, as the specification's table does, and the second burst must be kept after 12 and blanked after 13 (Design review, case 23)

@@ -327,9 +327,9 @@ std::vector<ParamTrial> param_trials() {
 
 }  // namespace
 
-// Channel 0 on slot 0 starts its snapshot at each boundary. Each field is changed by a write that takes
-// effect in the cycle of a boundary's sos, which that boundary must see, and again one cycle later,
-// which only the next boundary may see. Each trial's snapshots make the two placements decide one
+// Channel 0 on slot 0 starts its snapshot at each boundary, and channel 255 on slot 2 has one in flight
+// there. Each field is changed by a write that takes effect in the cycle of a boundary's sos, which
+// that boundary must see, and again one cycle later, which only the next boundary may see. Each trial's snapshots make the two placements decide one
 // snapshot differently. Then THRESHOLD is changed between beats 1 and 2 of channel 100 on slot 1,
 // whose snapshot must still use the value sampled at its boundary.
 QH_TEST(blank_param_change_boundary, 900000) {
@@ -340,6 +340,7 @@ QH_TEST(blank_param_change_boundary, 900000) {
   const uint64_t mid_spectrum = kFirst + 2 * trials.size() * kSpacing;
   stimulus.steady(0, kSteady);
   stimulus.steady(100, kSteady);
+  stimulus.steady(255, kSteady);
   for (size_t n = 0; n < 2 * trials.size(); ++n)
     for (size_t k = 0; k < trials[n / 2].snapshots.size(); ++k) stimulus.set(kFirst + n * kSpacing + k, 0, trials[n / 2].snapshots[k]);
   stimulus.set(mid_spectrum, 100, kFour);
@@ -351,6 +352,7 @@ QH_TEST(blank_param_change_boundary, 900000) {
   write_blank(bench, baseline());
   bench.map(0, 0);
   bench.map(100, 1);
+  bench.map(255, 2);
   bench.commit_table();
   bench.enable(true);
   cut(bench, mid_spectrum + 8, kNint - 9, 1);
@@ -905,7 +907,8 @@ QH_TEST(blank_registers, 900000) {
   std::vector<CounterTrial> trials;
   for (uint32_t counter : {QH_CNT_BLANKED, QH_CNT_BLANK_RESEEDS})
     for (bool clear : {false, true})
-      for (uint64_t offset : {uint64_t(18), uint64_t(19), uint64_t(20)}) trials.push_back({counter, clear, offset});
+      // the clear at sos + 19 comes last, so that its kept event leaves the counter nonzero for the record
+      for (uint64_t offset : {uint64_t(18), uint64_t(20), uint64_t(19)}) trials.push_back({counter, clear, offset});
   constexpr uint64_t kSpacing = 24, kFirst = 8;
   Stimulus stimulus(h.seed() * 100 + 13);
   stimulus.steady(2, kSteady);
@@ -1001,6 +1004,7 @@ QH_TEST(blank_registers, 900000) {
   findings.check(beats[QH_STATS_BEAT_CNT_BLANKED] == (blanked | reseeds << 32),
                  "statistics beat 158 " + hex(beats[QH_STATS_BEAT_CNT_BLANKED]) + ", expected " + num(blanked) +
                      " blanked and " + num(reseeds) + " re-seeds");
+  findings.check(blanked && reseeds, "the counters were zero when the statistics record was captured");
   findings.check(beats[QH_STATS_BEAT_CNT_OUTCOME_BLANKED] == 0, "statistics beat 159 " +
                                                                     hex(beats[QH_STATS_BEAT_CNT_OUTCOME_BLANKED]) +
                                                                     " before any close");
