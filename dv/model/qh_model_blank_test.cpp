@@ -3,35 +3,12 @@
 #include <initializer_list>
 
 #include "qh_model_blank.h"
+#include "qh_model_check.h"
 #include "qh_model_cov.h"
 
 using namespace qh_model;
 
 namespace {
-
-int failures = 0;
-
-#define CHECK(condition, ...)                                   \
-  do {                                                          \
-    if (!(condition)) {                                         \
-      ++failures;                                               \
-      std::printf("  FAIL %s:%d: ", __FILE__, __LINE__);       \
-      std::printf(__VA_ARGS__);                                 \
-      std::printf("\n");                                        \
-    }                                                           \
-  } while (0)
-
-struct Random {
-  uint64_t state;
-  explicit Random(uint64_t seed) : state(seed * 0x9e3779b97f4a7c15ull + 1) {}
-  uint64_t next() {
-    state ^= state << 13;
-    state ^= state >> 7;
-    state ^= state << 17;
-    return state;
-  }
-  uint32_t below(uint32_t n) { return uint32_t(next() % n); }
-};
 
 BlankConfig enabled(unsigned threshold, unsigned shift, unsigned hold, unsigned run_limit, uint32_t floor) {
   BlankConfig config;

@@ -7,35 +7,12 @@
 #include <cstdint>
 #include <vector>
 
+#include "qh_model_check.h"
 #include "qh_model_cov.h"
 
 using namespace qh_model;
 
 namespace {
-
-int failures = 0;
-
-#define CHECK(condition, ...)                                   \
-  do {                                                          \
-    if (!(condition)) {                                         \
-      ++failures;                                               \
-      std::printf("  FAIL %s:%d: ", __FILE__, __LINE__);       \
-      std::printf(__VA_ARGS__);                                 \
-      std::printf("\n");                                        \
-    }                                                           \
-  } while (0)
-
-struct Random {
-  uint64_t state;
-  explicit Random(uint64_t seed) : state(seed * 0x9e3779b97f4a7c15ull + 1) {}
-  uint64_t next() {
-    state ^= state << 13;
-    state ^= state >> 7;
-    state ^= state << 17;
-    return state;
-  }
-  int below(int n) { return int(next() % uint64_t(n)); }
-};
 
 Snapshot random_snapshot(Random& random) {
   Snapshot x;
