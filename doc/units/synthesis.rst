@@ -563,14 +563,15 @@ qh_acm_entry        5,011  5,966  0        0   +65.8    +4.2    +663.0   +11.9  
 qh_mvu_datapath     6,713  8,165  0        0   +190.6   +0.0    +436.8   +0.0    +0.0          met
 qh_bf_acc           8,260  8,715  0        0   +325.0   +29.0   +779.7   +23.8   +23.8         met
 qh_bf_out           9,209  11,052 0        0   +104.2   +50.1   +448.6   +5.4    +34.5         met
-qh_dma              10,354 12,552 0        0   +106.2   +0.0    +536.4   +0.0    +0.0          met
+qh_dma              10,299 12,584 0        0   +64.7    +0.0    +510.2   +0.0    +0.0          met
 qh_acm_rdport       12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0   +35.0         met
 qh_mvu_lane         12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
-qh_sched            12,582 13,934 0        0   +48.5    +36.4   +349.7   +26.7   +26.7         met
+qh_sched            12,618 13,981 0        0   +91.8    +30.0   +370.4   +22.8   +22.8         met
 qh_regs_control     15,997 17,629 0        0   +242.7   +4.1    +519.4   +11.4   +11.4         met
 qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
 qh_wstore_bank      16,795 16,753 0        0   +10.2    +54.6   +307.5   +34.3   +34.3         met
 qh_regs_results     20,607 20,227 0        0   +17.5    +6.8    +308.9   +12.7   +12.7         met
+qh_blank            23,250 22,243 0        0   +246.6   +39.7   +606.5   +24.0   +24.0         met
 qh_bfp              23,491 27,173 0        0   +202.2   +21.9   +596.3   +4.4    +12.7         met
 qh_mgs              25,491 27,011 0        0   +140.9   +54.3   +512.0   +6.9    +17.1         met
 qh_proj_reduced     32,374 34,125 0        0   +107.3   +38.0   +530.7   +28.0   +28.0         met
@@ -578,7 +579,11 @@ qh_ingest_reduced   26,356 27,295 0        0   +43.1    +36.4   +357.1   +3.0   
 qh_mvu_file_reduced 25,071 24,640 0        0   +104.4   +3.4    +635.3   +9.8    +9.8          met
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
-Every design in the table meets every layout criterion.
+Every design in the table meets every layout criterion. The rows of
+``qh_blank``, ``qh_sched`` and ``qh_dma`` are from runs on the RTL with pulse
+blanking. Those of ``qh_acm_ctrl``, ``qh_regs_control`` and
+``qh_ingest_reduced`` are from the RTL before it, whose blanking changes have
+been synthesized per unit but not laid out.
 ``qh_wstore_bank`` missed setup at WC by 69.5 ps in its first attempt, on the
 projected-bank choice, a combinational path of 16 cells from the ``gen`` input
 port through the generation compare and the slot select to the

@@ -131,9 +131,13 @@ SDC, whole up to about 40,000 cells and as sub-units or at a reduced size
 above that (the plan and its reasons are in the synthesis document, section
 Layout). The port delays
 are taken from the clock at a flop of the design, so that port paths see the
-clock tree's insertion delay at both ends as on the chip. Of the 29 designs
-of the plan, 28 have been routed with this SDC, and every one of them meets
-every criterion (synthesis document, section Results). `wstore_ram`, the
+clock tree's insertion delay at both ends as on the chip. Of the 30 designs
+of the plan, 29 have been routed with this SDC, and every one of them meets
+every criterion (synthesis document, section Results). Pulse blanking added
+`qh_blank` and changed the RTL of five designs. `qh_blank`, `qh_sched` and
+`qh_dma` were laid out again on it, and the rows of `qh_acm_ctrl`,
+`qh_regs_control` and `qh_ingest_reduced` are from the RTL before it
+(known-issues list). `wstore_ram`, the
 sub-unit of `qh_wstore` that holds its RAMs, has not been routed. With its
 read select now registered per 64 output bits, its fourth attempt passed
 global routing with an estimated setup slack at WC of +8.4 ps and hold at BC
