@@ -1855,7 +1855,8 @@ reference projector.
      - the release 1.0 targets with blanking on. Four interferers at 20 to 35 dB and DME at 40 dB at T = 2.5, N_int 1024, one beat a cycle up to spectrum 1,000 and the nominal rate after: rank 4 at eight iterations and the close to the first spectrum on new weights within 40,000 cycles. Then, after a reset, 32 slots with bursts at the nominal rate for 1,000 spectra with output ready at 80% random: no dropped spectrum and every spectrum bit-exact
 
 The figures below are from seed 1, run two at a time (``JOBS=2``) on a shared
-8-core machine. Both misses come from the detector as specified, which the
+8-core machine. The cover points that the short tests reach were read from
+their runs, seed 1 each, on the coverage build (section Cover points). Both misses come from the detector as specified, which the
 design follows bit for bit: the model makes the same decisions.
 
 ============================ ======================================================== ===============
@@ -2114,18 +2115,49 @@ build.
      - ``qh_blank_checker``
      - an unseeded detector seeded, a snapshot blanked on a detection and on
        hold alone, a re-seed at the run limit, and a power above T x mean kept
-       by the floor: the blanking unit testbench, in its random spectra
+       by the floor: the blanking unit testbench, in its random spectra. At
+       the top level every blank test seeds and detects, most blank on hold,
+       blank_restart_same_slot and blank_seed_on_burst re-seed, and
+       blank_param_change_boundary keeps a power by the floor
    * - ``c_blank_enable``, ``c_blank_remap_unseed``, ``c_blank_discard``,
        ``c_blank_param_change``
      - ``qh_blank_checker``
      - a boundary that enables blanking, a remap that unseeds a seeded
        detector, a write-back dropped by an unseed, and parameters changed at a
        boundary with a snapshot in flight: the blanking unit testbench, whose
-       restarts of one slot put these boundaries 1 to 7 cycles after its beat 3
+       restarts of one slot put these boundaries 1 to 7 cycles after its beat 3.
+       At the top level every blank test enables, blank_remap_after_beat3 and
+       blank_restart_same_slot unseed by remaps and drop write-backs, and
+       blank_param_change_boundary changes parameters with channel 255's
+       snapshot in flight
    * - ``c_blank_forward``
      - ``qh_blank_checker``
      - a state read that takes the write-back of the same cycle: the blanking
-       unit testbench, which restarts one slot at one beat a cycle
+       unit testbench, which restarts one slot at one beat a cycle, and
+       blank_restart_same_slot and blank_param_change_boundary
+   * - ``c_acm_blanked_snapshot``, ``_start``, ``_close``, ``_close_start``,
+       ``c_acm_blanked_late``, ``c_acm_blanked_window``
+     - ``qh_acm_checker``
+     - blanked snapshots by their marks: every blank test, with starts in
+       blank_across_overrun and blank_mode_changes, and closes, a close with a
+       start and a close with no snapshot in blank_mode_changes. A blanked bit
+       that changed after the hand-over and was read in cycle 8:
+       blank_last_channel_peak and blank_remap_after_beat3
+   * - ``c_sched_blanked_outcome``, ``c_sched_blanked_at_limit_solved``,
+       ``c_sched_blanked_window_solved``, ``c_sched_blanked_window_blanked``
+     - ``qh_sched_checker``
+     - blank_mode_changes reaches all four, blank_registers the first
+   * - ``c_regs_blank_*`` (register writes, counter events, a clear meeting
+       an event, a record with nonzero blanking counters)
+     - ``qh_regs_checker``
+     - the writes and counter events in every blank test, the clear meeting an
+       event and the nonzero record in blank_registers
+   * - ``c_close_blanked``, and the pairs with a blanked close
+     - ``qh_top_checker``
+     - blank_mode_changes and blank_registers close blanked, and
+       blank_mode_changes reaches unmapped then blanked and blanked then
+       solved. The other eleven pairs with a blanked close are reached by no
+       top-level test
 
 Stress tests
 ------------
