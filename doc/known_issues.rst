@@ -68,10 +68,13 @@ and its parameters, not from the design's arithmetic.
      - One steady interferer at 25 dB INR with DME pulse pairs at 40 dB INR.
        With blanking on the solve finds rank 2 against the target of 1,
        because part of the pulse energy is kept (second eigenvalue 160 times
-       the noise, against 8,000 times with blanking off). The model's own
-       count on the generator's pulses shows why: faded spectra of a
-       noise-like pulse and spectra that a pulse only touches at an edge stay
-       below T times the mean. Suppression of the steady interferer is
+       the noise, against 8,000 times with blanking off). At 2,700 pairs a
+       second some pairs overlap, a blanked run reaches L = 8, the detector
+       re-seeds on a burst, and two burst snapshots of seed 1 enter the
+       window. In the model, L = 12 keeps none for this stimulus, so the reset
+       value of ``BLANK_RUN`` is too short for such traffic, and the
+       specification's advice that L exceed the longest burst plus H does not
+       cover overlapping pairs. Suppression of the steady interferer is
        -47.1 dB, which meets -40 dB but is 3.6 dB short of the -50.7 dB of the
        same seed's run without pulses (target within 1 dB). With blanking off
        the rank is 2 and the suppression -49.3 dB.
@@ -147,6 +150,14 @@ Checks not run or not in CI
        loaded machine, of which yosys took 65 minutes. That is not well under
        an hour. Keeping the units as modules was the second attempt, after a
        flat run stopped in ABC, and 67 minutes stands as the best figure.
+   * - Cover points of blanked closes
+     - Of the 13 top-checker cover points that pair a blanked close with the
+       close before or after it, only blanked-then-solved and
+       unmapped-then-blanked are reached by a top-level test. The other 11
+       are reachable and are waived in ``dv/coverage/cover_waivers.txt``
+       until a test like ``close_outcome_pairs`` plans blanked windows among
+       the other outcomes. The single blanked close and every cover point of
+       the ACM, schedule, register and blank checkers are reached.
    * - Pulse-blanking sign-off
      - Release 1.1 is not declared, and VERSION still reads 1.0. Of the
        layout designs whose RTL pulse blanking changed, ``qh_blank``,

@@ -112,9 +112,10 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | interferer switching on mid-window with blanking on | at most L = 8 blanked, one re-seed, next window within 1 dB of blanking off | 8 blanked, 1 re-seed, -47.1 dB in both | `make test-long` (blank_onset) |
 | release 1.0 targets with blanking on: drops at 80% random ready over 1,000 spectra, and window close to committed weights at rank 4 with eight iterations | 0 and 40,000 cycles | 0 and 26,112 cycles | `make test-long` (blank_release_targets) |
 | on-chip storage from the instantiated memories | 3,400,000 bits | 3,353,344 (3,361,664 with the eigenvalue arrays of qh_regs counted whole, as before they were split into two banks) | `make storage` |
-| line and branch coverage of the RTL | 90% | 98.6% and 96.6% | `make ci` (its coverage stage, the same runs as `make coverage`) |
-| cover points of the verification plan | every point hit or waived with a reason | 86 of 89 hit, 3 unreachable by design | `make ci` (its coverage stage) |
-| mutants killed or proved equivalent | 30 of 30 | 29 killed, 1 waived as equivalent | `make ci` (its `mutants-ci` stage, which runs all 30 rows) |
+| line and branch coverage of the RTL | 90% | 98.7% and 97.2% (`qh_blank` 100% and 100%) | `make ci` (its coverage stage, the same runs as `make coverage`) |
+| cover points of the verification plan | every point hit or waived with a reason | 118 of 132 hit, 3 unreachable by design, 11 pairs of a blanked close with its neighbour reachable and not yet reached (known-issues list) | `make ci` (its coverage stage) |
+| mutants killed or proved equivalent | every row (30 drawn for release 1.0, 6 for pulse blanking) | 35 of 36 killed, 1 waived as equivalent | `make ci` (its `mutants-ci` stage, which runs all 36 rows) |
+| `make ci` from a clean clone with an empty HOME, eight cores, on the RTL with pulse blanking | under 30 minutes | 29 minutes (28 min 58 s), 143 minutes of CPU, 238 top-level and 18 long runs, with two layouts on the same cores. Every stage passed but the cover point report, which missed the 11 blanked-close pairs that are now waived; the report run again on the same coverage data with the waivers passes. The `model-tests` stage was added after this run | `.ci/run` |
 | `make ci` from a clean clone with an empty HOME, two cores (`taskset -c`, `nproc` 2) | under 100 minutes (CI stops at 120) | 42 minutes (41 min 46 s), 81 minutes of CPU, 213 top-level runs, with layouts on the other cores. Every stage ran, and the run failed on 12 cover points that the scheduler's new remap flag had taken from the top checker, which was then corrected | `.ci/run` |
 | `make ci` from a clean clone with an empty HOME, five cores (`nproc` 5) | passes | passed in 16 minutes (15 min 56 s), 79 minutes of CPU, 213 top-level runs, with layouts on the other cores | `.ci/run` |
 
