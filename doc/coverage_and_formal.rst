@@ -306,7 +306,13 @@ most two addresses are ahead of the data, and that ``wlast`` is asserted on the
 beat that ``awlen`` calls for. With the period strobe and the enable bits also
 free, it proves that in the cycle after a period strobe, or after a slot's
 enable bit rises, the slot's close count is 0, or 1 when a close of that slot
-that was not due fell in the restart cycle (``a_count_restart``).
+that was not due fell in the restart cycle (``a_count_restart``). It also
+proves that the status beat of a covariance record carries the blanked count
+of its close in bits 30:16 (``a_status_blank``), helped by the invariant that
+the record's held count is that of its close (``a_record_blank``), without
+which the task took 755 s of its 900 s limit. With them it passed in 218 s
+when run alone, and in 684 s as part of a loaded
+``make ci``.
 
 The task ``progress`` proves that every record started on a fair bus ends,
 and that its end is reported. The assumptions are:
