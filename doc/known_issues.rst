@@ -161,11 +161,11 @@ Checks not run or not in CI
    * - Pulse-blanking sign-off
      - Release 1.1 is not declared, and VERSION still reads 1.0. Of the
        layout designs whose RTL pulse blanking changed, ``qh_blank``,
-       ``qh_sched`` and ``qh_dma`` meet every criterion (README, section
-       Layout results). ``qh_acm_ctrl`` and ``qh_regs_control`` are given
-       there with the state they reached in this release's runs, and
-       ``ingest_reduced`` has not been laid out on the changed
-       ``qh_ingest``. ``make synth``, ``make gate-test`` and
+       ``qh_sched``, ``qh_dma`` and ``qh_acm_ctrl`` meet every criterion
+       (README, section Layout results). ``qh_regs_control`` was stopped in
+       detailed routing to free the machine, and ``ingest_reduced`` has not
+       been laid out on the changed ``qh_ingest``, so their rows are from the
+       RTL before pulse blanking. ``make synth``, ``make gate-test`` and
        ``make gate-reset`` have not been run on the RTL with blanking.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-test`` pass on the ``make synth``

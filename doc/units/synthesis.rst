@@ -568,7 +568,7 @@ qh_acm_rdport       12,593 16,175 0        0   +364.0   +62.0   +549.3   +35.0  
 qh_mvu_lane         12,130 11,740 0        0   +484.9   +6.4    +1063.8  +12.0   +12.0         met
 qh_sched            12,618 13,981 0        0   +91.8    +30.0   +370.4   +22.8   +22.8         met
 qh_regs_control     15,997 17,629 0        0   +242.7   +4.1    +519.4   +11.4   +11.4         met
-qh_acm_ctrl         17,792 16,543 0        0   +174.1   +41.4   +454.7   +23.1   +23.1         met
+qh_acm_ctrl         22,133 21,011 0        0   +176.3   +44.5   +457.2   +25.3   +25.3         met
 qh_wstore_bank      16,795 16,753 0        0   +10.2    +54.6   +307.5   +34.3   +34.3         met
 qh_regs_results     20,607 20,227 0        0   +17.5    +6.8    +308.9   +12.7   +12.7         met
 qh_blank            23,250 22,243 0        0   +246.6   +39.7   +606.5   +24.0   +24.0         met
@@ -580,10 +580,11 @@ qh_mvu_file_reduced 25,071 24,640 0        0   +104.4   +3.4    +635.3   +9.8   
 =================== ====== ====== ======== === ======== ======= ======== ======= ============= ======
 
 Every design in the table meets every layout criterion. The rows of
-``qh_blank``, ``qh_sched`` and ``qh_dma`` are from runs on the RTL with pulse
-blanking. Those of ``qh_acm_ctrl``, ``qh_regs_control`` and
+``qh_blank``, ``qh_sched``, ``qh_dma`` and ``qh_acm_ctrl`` are from runs on the
+RTL with pulse blanking. Those of ``qh_regs_control`` and
 ``qh_ingest_reduced`` are from the RTL before it, whose blanking changes have
-been synthesized per unit but not laid out.
+been synthesized per unit but not laid out. A layout of ``qh_regs_control``
+on the new RTL was stopped in detailed routing to free the machine.
 ``qh_wstore_bank`` missed setup at WC by 69.5 ps in its first attempt, on the
 projected-bank choice, a combinational path of 16 cells from the ``gen`` input
 port through the generation compare and the slot select to the

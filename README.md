@@ -135,8 +135,8 @@ are taken from the clock at a flop of the design, so that port paths see the
 clock tree's insertion delay at both ends as on the chip. Of the 30 designs
 of the plan, 29 have been routed with this SDC, and every one of them meets
 every criterion (synthesis document, section Results). Pulse blanking added
-`qh_blank` and changed the RTL of five designs. `qh_blank`, `qh_sched` and
-`qh_dma` were laid out again on it, and the rows of `qh_acm_ctrl`,
+`qh_blank` and changed the RTL of five designs. `qh_blank`, `qh_sched`,
+`qh_dma` and `qh_acm_ctrl` were laid out again on it, and the rows of
 `qh_regs_control` and `qh_ingest_reduced` are from the RTL before it
 (known-issues list). `wstore_ram`, the
 sub-unit of `qh_wstore` that holds its RAMs, has not been routed. With its
@@ -168,7 +168,7 @@ of +0.2 ps, and detailed routing was killed for memory at 24.3 GB
 | qh_mvu_lane | sub-unit of qh_mvu (one of 2) | 12,130 | 11,740 of 11,740 | 0 | +484.9 ps | +12.0 ps | `make pnr` |
 | qh_sched | whole | 12,618 | 13,981 of 13,981 | 0 | +91.8 ps | +22.8 ps | `make pnr` |
 | qh_regs_control | sub-unit of qh_regs | 15,997 | 17,629 of 17,629 | 0 | +242.7 ps | +11.4 ps | `make pnr` |
-| qh_acm_ctrl | sub-unit of qh_acm | 17,792 | 16,543 of 16,543 | 0 | +174.1 ps | +23.1 ps | `make pnr` |
+| qh_acm_ctrl | sub-unit of qh_acm | 22,133 | 21,011 of 21,011 | 0 | +176.3 ps | +25.3 ps | `make pnr` |
 | qh_wstore_bank | sub-unit of qh_wstore | 16,795 | 16,753 of 16,753 | 0 | +10.2 ps | +34.3 ps | `make pnr` |
 | qh_regs_results | sub-unit of qh_regs (one of 2) | 20,607 | 20,227 of 20,227 | 0 | +17.5 ps | +12.7 ps | `make pnr` |
 | qh_blank | whole | 23,250 | 22,243 of 22,243 | 0 | +246.6 ps | +24.0 ps | `make pnr` |
