@@ -37,7 +37,7 @@ export SYNTH_MEMORY_MAX_BITS = 10240
 # the full top keeps each unit as a module, so that ABC maps one unit at a
 # time. Sub-units are flattened into their unit as in the unit runs, because
 # keeping them saved little time and cost setup slack across their boundaries.
-TOP_UNITS = ingest bf wstore acm sched bfp mvu mgs proj dma regs
+TOP_UNITS = ingest blank bf wstore acm sched bfp mvu mgs proj dma regs
 ifeq ($(UNIT),top)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = $(foreach unit,$(TOP_UNITS),qh_$(unit)$$qh_top.u_$(unit))

@@ -51,8 +51,8 @@ BC (fast, 25 C, 0.77 V), each with the standard cells and the six memory
 macros.
 
 The full top is too large for one ABC run (about 700,000 cells), so it is
-synthesized with ``SYNTH_HIERARCHICAL = 1``. The eleven units are kept by
-their elaborated names (``qh_bf$qh_top.u_bf`` and so on, in
+synthesized with ``SYNTH_HIERARCHICAL = 1``. The twelve units of
+``TOP_UNITS`` are kept by their elaborated names (``qh_bf$qh_top.u_bf`` and so on, in
 ``SYNTH_KEEP_MODULES``), and ``SYNTH_MINIMUM_KEEP_SIZE`` is set above the size
 of any sub-unit, so every unit is flattened and mapped as in its own run.
 Keeping the sub-units as well is hardly faster and loses the optimization
@@ -1032,8 +1032,9 @@ finish converting the netlist as 700,000 cell instances, so ``gate-flat``
 rewrites it with yosys first (``scripts/gate_flat`` and
 ``syn/gate_flat.tcl``) into ``build/gate/test/flat``, on every run:
 
-- The netlist is split into its twelve modules. Each unit is renamed after
-  its RTL module (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped
+- The netlist is split into ``qh_top`` and its twelve units (``GATE_UNITS``
+  in the Makefile). Each unit is renamed after its RTL module
+  (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped
   name of two parts loses its dot (the port ``snap.tags`` becomes
   ``snap__tags``), because the library wrapper that Verilator writes cannot
   carry an escaped name.
