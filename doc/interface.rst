@@ -114,11 +114,13 @@ whenever the slave holds no write address or no write data respectively, and
 
 The write address and the write data may arrive in either order or together.
 A second address or data beat is accepted while the response to the first
-write is still waiting for ``s_axil_bready``, but it is not carried out until
-that response has been taken. When no earlier response is waiting, a write
-whose later half (address or data) is accepted in cycle T takes effect in
-cycle T + 3, and ``s_axil_bvalid`` rises in cycle T + 4. The response to a
-``TABLE_WRITE`` comes two cycles later still.
+write is still outstanding, but it is not carried out until that response has
+been taken. A write whose later half (address or data) is accepted in cycle T,
+with no earlier response outstanding, takes effect in cycle T + 3, and
+``s_axil_bvalid`` rises in cycle T + 4. A write held behind an outstanding
+response is carried out as if its later half had been accepted in the cycle in
+which that response is taken. The response to a ``TABLE_WRITE`` that reaches
+the table comes two cycles later still.
 
 Register reads return ``s_axil_rvalid`` four cycles after the address
 handshake. Reads of the memory windows are forwarded to the memory that owns
@@ -248,8 +250,10 @@ WINDOW_TIMEOUT a memory-window read was answered with SLVERR at its wait limit
 
 An event in the cycle that a write of one clears its ``IRQ_STATUS`` or
 ``STALE_SLOTS`` bit leaves the bit set.
-``irq`` is the OR of the status bits that are enabled, registered, so it
-follows a status or enable change by one cycle.
+``irq`` is the registered OR of the enabled status bits. An event that reaches
+``IRQ_STATUS`` in cycle E, or a write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` that
+takes effect in cycle E, is seen by a read sampling in cycle E + 1, and ``irq``
+changes in cycle E + 2.
 
 The WINDOW_TIMEOUT event falls in the cycle in which ``s_axil_rvalid`` rises
 with the SLVERR of the timed-out read, and the bit reads as set from the next
@@ -327,7 +331,9 @@ offset  name              access reset fields
 A write to ``TABLE_WRITE`` writes one entry of the shadow table. With MAP set
 it maps CHANNEL to SLOT, and with MAP clear it unmaps CHANNEL and SLOT is
 ignored. A write that would map a second channel to one slot is rejected by
-the table and sets ``TABLE_STATUS.REJECT``, which stays set until cleared. A
+the table and sets ``TABLE_STATUS.REJECT``, which stays set until cleared.
+``TABLE_WRITE`` reads back the last value written, rejected or not, and a
+write refused for its strobes leaves it unchanged. A
 rejection that the table reports within three cycles of its write strobe is
 visible to a status read issued after the write response. A rejection in the
 cycle that a write of one clears the flag leaves it set. A write of
@@ -391,7 +397,11 @@ Every counter, the clip counters included, is 32 bits and saturates at 2^32 -
 1. Neither a read nor a statistics record clears a counter. A framing error or
 a clipped sample reaches its counter two cycles after the cycle in which its
 beat is accepted. A blanked snapshot or a re-seed reaches its counter 8 cycles
-after the cycle in which the snapshot's beat 3 is accepted. A read samples the
+after the cycle in which the snapshot's beat 3 is accepted. A ring read error
+reaches ``RING_ERROR`` and ``CNT_RING_ERRORS`` one cycle after the cycle in
+which the RLAST beat of the burst that carried it is accepted, and an export
+write error reaches ``WRITE_ERROR`` and ``CNT_WRITE_ERRORS`` one cycle after
+the cycle in which its response is accepted. A read samples the
 counter in the cycle after its address handshake, so it includes every event
 that reached the counter up to and including the handshake cycle. A clear
 removes every event that reached the counter before the cycle in which the
@@ -436,7 +446,10 @@ the beamformer at a spectrum boundary. For a boundary accepted on ``s_axis``
 in cycle A, the sos beat reaches the beamformer in cycle A + 1 and the bits
 are latched at the end of that cycle. A read whose sampling cycle (the cycle
 after its address handshake) is A + 2 or later returns the new values, and an
-earlier read the old ones.
+earlier read the old ones. In a read sampling in cycle A + 1 each other field
+may be old or new. A commit decided at the boundary clears SOLVING, and
+FAIL_COUNT when the commit is applied, from cycle A + 3. Every other field that
+the boundary changes is new from cycle A + 2.
 
 At a boundary the two bits of a slot are updated in this order:
 
@@ -624,7 +637,9 @@ answer to an exclusive access, and the block issues none (``ARLOCK`` and
 is treated like SLVERR.
 
 A covariance export record for slot s is placed at ``EXPORT_BASE + s * 8192``.
-It holds 530 beats of 64 bits, written in order, the status beat last.
+It holds 530 beats of 64 bits, written in order, the status beat last. The
+next burst address may be raised while the last beat of the previous burst
+waits for ``m_axi_wready``.
 
 ====== ========================================================================
 beat   contents
@@ -640,11 +655,11 @@ A slot with its export enabled is exported at every ``EXPORT_PERIOD``-th close
 of that slot, whatever the close's outcome (a period of 0 or 1 exports every
 close). Each slot counts its closes while its bit in ``EXPORT_ENABLE`` is set.
 The count starts from zero at reset, at every write of ``EXPORT_PERIOD`` (for
-every slot, also when the value is unchanged), at a write of
-``EXPORT_ENABLE`` that sets the slot's bit from clear, and at each close that
-is due, whether its export is written or skipped. A close that meets such a
-write is the first close of the new count and is judged against the new
-period, so it is due only when that period is 0 or 1.
+every slot, also when the value is unchanged), at a write of ``EXPORT_ENABLE``
+that sets the slot's bit from clear, and at each close that is due, whether its
+export is written or skipped. A close carried out in the cycle after such a
+write takes effect is the first close of the new count and is judged against
+the new period, so it is due only when that period is 0 or 1.
 
 The header's generation is the window's. The header's snapshot and clipped
 counts and the status beat's blanked count are those of the window's close
@@ -653,17 +668,17 @@ blanked count alone. The sequence number is shared by all slots and is used up
 by every record that is started on the bus, including one whose first address
 timed out. A truncated record has status bit 0 clear and bit 1 set, and it
 counts as done as well as truncated. An export that is due while the write side
-is busy is skipped and counted. If the first burst address is not accepted
-within ``AW_TIMEOUT`` cycles, the address is still held until it is accepted,
-that burst is then sent with write strobes off and a correct WLAST, and the
-export is skipped and counted with no further burst. An ``AW_TIMEOUT`` of 0
-disables the timeout, so the record waits for its address. The ACM's next pass
-waits for the export to read the slot's rows for at most 1,024 cycles from the
-close. If the pass reaches the slot before every row has been read, the
-remaining beats go out with strobes off and the status beat marks the record
-truncated. A write response other than OKAY is counted in ``CNT_WRITE_ERRORS``
-and raises ``WRITE_ERROR``, including the response to a burst sent with strobes
-off.
+is busy is skipped and counted. A first burst address raised in cycle r times
+out unless it is accepted before cycle r + ``AW_TIMEOUT``. A timed-out address
+is still held until it is accepted, that burst is then sent with write strobes
+off and a correct WLAST, and the export is skipped and counted with no further
+burst. An ``AW_TIMEOUT`` of 0 disables the timeout, so the record waits for its
+address. The ACM's next pass waits for the export to read the slot's rows for
+at most 1,024 cycles from the close. If the pass reaches the slot before every
+row has been read, the remaining beats go out with strobes off and the status
+beat marks the record truncated. A write response other than OKAY is counted in
+``CNT_WRITE_ERRORS`` and raises ``WRITE_ERROR``, including the response to a
+burst sent with strobes off.
 
 Statistics records
 ~~~~~~~~~~~~~~~~~~
@@ -680,12 +695,11 @@ The record is captured at the boundary that makes it due, accepted on
 ``s_axis`` in cycle A. The counter and clip-counter fields, beats 158 and 159
 included, hold what a read sampling in cycle A + 1 returns, so they include
 every event that reached the counter up to and including cycle A. The
-``SLOT_STATUS`` words and SPECTRUM hold the state in force for the spectrum
-that the boundary starts, which is what a ``SLOT_STATUS`` read sampling in
-cycle A + 2 returns. The slot results (``SLOT_RESULT`` and its five values) are
-copied in cycle A + 1 and are what a read sampling in that cycle returns, so a
-solve whose result arrives in cycle A shows in the next record. Nothing that
-happens while the record is being written changes it.
+``SLOT_STATUS`` words hold what a ``SLOT_STATUS`` read sampling in cycle A + 2
+returns (section Slot status). The slot results (``SLOT_RESULT`` and its five
+values) are copied in cycle A + 1 and are what a read sampling in that cycle
+returns, so a solve whose result arrives in cycle A shows in the next record.
+Nothing that happens while the record is being written changes it.
 
 The record is 161 beats of 64 bits (1,288 bytes), written in order with the
 status beat last. Its 32-bit words are placed with the lower-numbered word in
@@ -791,6 +805,18 @@ blanked snapshot whose tag carries a close   the old window is read out and clos
 and a start of its slot together             counts. The new window then starts without a
                                              snapshot, reads as zero and holds the blanked
                                              snapshot in its blanked count
+boundary that ends a whole spectrum while    the ACM takes a half in the cycle after its
+the ACM still works on the half handed over  boundary and is free again from cycle A + 1 + P,
+at the boundary accepted in cycle A          with the pass length P given at the end of this
+                                             section. A boundary in that cycle or later hands
+                                             its half over, and one in an earlier cycle is
+                                             counted in ``CNT_ACM_OVERRUN``
+write of ``CLIP_LIMIT``, ``BLANK_LIMIT``,    the close uses the values in force in the cycle C
+``EXPORT_ENABLE`` or ``EXPORT_PERIOD`` that  in which it is carried out (given at the end of
+takes effect during a pass that carries a    this section), so it sees a write that takes
+close                                        effect before C and not one that takes effect in
+                                             C or later. The close's outcome reaches its
+                                             counter in cycle C + 2
 ============================================ ====================================================
 
 A memory-window read that waits w cycles is answered with ``s_axil_rvalid``
@@ -831,3 +857,35 @@ memory d cycles late and its wait w includes those d cycles. Its wait still
 counts from its own handshake, and it ends in SLVERR at the same limit. Reads
 of registers and of the other memory are not held by a discarded answer.
 
+The covariance pass over a half handed over at a boundary accepted in cycle A
+starts in cycle A + 1 and lasts P cycles. With a accumulated snapshots (a of 1
+or more), P is 15 + 33a when the half has no blanked snapshot, no start or
+close mark on a slot without a snapshot, no close on its highest accumulated
+slot and no close together with a start, and when no row read is granted to
+the solver or the export while the pass issues rows. No pass with a
+accumulated snapshots is shorter. In general P is at most 15 + 33a + 8b + 4n +
+r, plus d + 8 for each close, where b counts the blanked snapshots, n the
+slots with a mark and no snapshot and r the row reads granted during the pass.
+d is 38 for a solved close and 1 for any other. A solved close and each
+covariance export record read 33 rows. A pass that writes a slot whose export
+is still reading it also waits for the export, at most 1,024 cycles from the
+close. A half with no tag set takes 4 cycles.
+
+A close whose mark is the only one in its half, with no row read granted
+before it, is carried out in the cycle C below. m is the number of slots below
+the closing slot that have a snapshot in the half, which for a whole spectrum
+are its mapped slots below.
+
+=================================== ==============
+close                               C
+=================================== ==============
+after the slot's snapshot           A + 49 + 33m
+slot's snapshot blanked             A + 11 + 33m
+no snapshot of the slot, m = 0      A + 5
+no snapshot of the slot, m > 0      A + 12 + 33m
+=================================== ==============
+
+Each blanked snapshot below the closing slot makes C 25 cycles earlier. Other
+marks in the half, an earlier close and row reads make it later, up to the end
+of the pass. C is never earlier than A + 5, so a write that takes effect by
+cycle A + 4 reaches every close of the half.

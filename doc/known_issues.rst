@@ -115,9 +115,10 @@ Checks not run or not in CI
    * - Check
      - State
    * - ``make pnr``
-     - Of the 29 designs of the plan, 28 meet every layout criterion with
-       the present config and SDC (synthesis document, section Results).
-       ``wstore_ram`` has not been routed, after three attempts. The first
+     - Of the 30 designs of the plan, 29 have been routed with the present
+       config and SDC, and each of them meets every layout criterion
+       (synthesis document, section Results). ``wstore_ram`` has not been
+       routed, after four attempts. The first
        stopped in detailed placement, after timing repair had grown it from
        12,843 cells to 48,251. With its macros placed by hand on a wide die
        and its arbitration ports kept together, the second passed detailed

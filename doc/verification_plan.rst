@@ -143,7 +143,7 @@ Tests
      - 1,000 spectra at the nominal rate, ready 80% random per cycle
      - drops, 0
    * - rate_ready_bursts
-     - 1,000 spectra at the nominal rate, ready low in bursts of 1 to 700 cycles at 80% duty
+     - 1,000 spectra at the nominal rate, ready low in bursts of 1 to 700 cycles at 80% duty, each low burst followed by a high run four times as long
      - drops, 0
    * - drop_long_stall
      - output held low for 12 spectra: whole spectra dropped, the next flagged, counter and DROP interrupt, input and a weight load unaffected

@@ -90,7 +90,7 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | figure | target | measured | make target (run) |
 |---|---|---|---|
 | dropped spectra, 1,000 spectra at full input rate, output ready 80% random | 0 | 0 | `make test` (rate_random_ready) |
-| dropped spectra, output ready low in bursts of up to 700 cycles at 80% | 0 | 0 | `make test` (rate_ready_bursts) |
+| dropped spectra, output ready low in bursts of 1 to 700 cycles at 80%, each low burst followed by a high run four times as long | 0 | 0 | `make test` (rate_ready_bursts) |
 | window close to first spectrum on new weights, rank 4, 8 iterations | 40,000 cycles | 26,112 | `make test` (solver_latency) |
 | interferer power from quiescent, worst beam, 1 interferer at 10 / 25 / 40 dB INR | -40 dB | -34.2 / -43.3 / -52.3 dB (double-precision projector -34.9 / -42.7 / -63.3) | `make test-long` (solver_inr10, solver_inr25, solver_inr40) |
 | the same, worst beam and interferer, two interferers from nearly one direction | -40 dB | -35.5 dB (-34.6) | `make test-long` (solver_near_pair) |
