@@ -145,12 +145,6 @@ Checks not run or not in CI
        The run after the fix passed in 16 minutes on five cores. Neither ran
        on an idle machine, and the eight-core figure has not been measured
        again.
-   * - ``make synth`` run time
-     - ``make synth`` of the full ``qh_top`` took 88, 80 and 67 minutes with
-       the units kept as modules, and 83 minutes on the present RTL on a
-       loaded machine, of which yosys took 65 minutes. That is not well under
-       an hour. Keeping the units as modules was the second attempt, after a
-       flat run stopped in ABC, and 67 minutes stands as the best figure.
    * - Cover points of blanked closes
      - Of the 13 top-checker cover points that pair a blanked close with the
        close before or after it, only blanked-then-solved and
@@ -166,17 +160,15 @@ Checks not run or not in CI
        (README, section Layout results). ``qh_regs_control`` was stopped in
        detailed routing to free the machine, and ``ingest_reduced`` has not
        been laid out on the changed ``qh_ingest``, so their rows are from the
-       RTL before pulse blanking. ``make synth``, ``make gate-test`` and
-       ``make gate-reset`` have not been run on the RTL with blanking.
+       RTL before pulse blanking.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-test`` pass on the ``make synth``
-       netlist, which predates pulse blanking and the latest changes to
-       ``qh_regs``, ``qh_dma``, ``qh_sched``, ``qh_wstore``, ``qh_mvu`` and
-       ``qh_mgs`` (synthesis document, section Not run), but only
-       ``beam_unloaded_zero`` with seed 1 has run at gate level. The Verilator run models the combinational cells by their
-       Liberty functions rather than the platform's Verilog models, and no
-       gate-level run simulates delays. ``make gate-test`` takes 20 to 30
-       minutes and ``make gate-reset`` needs 7.4 GB.
+       netlist of the RTL with pulse blanking, but only
+       ``beam_unloaded_zero`` with seed 1 has run at gate level, with
+       blanking off as after reset. The Verilator run models the
+       combinational cells by their Liberty functions rather than the
+       platform's Verilog models, and no gate-level run simulates delays.
+       ``make gate-reset`` needs 7.3 GiB.
    * - Hold at unit inputs
      - Unit-level timing before placement shows hold failures of up to 30 ps
        from input ports straight to macro pins (``qh_wstore``, ``qh_bfp``,

@@ -106,51 +106,47 @@ Full top
 =================================== =========================================
 figure                              value
 =================================== =========================================
-cells                               709,592
-area                                223,844 um2
-area after pre-placement buffering  232,930 um2
-setup WC                            +111.1 ps
-hold BC                             +11.6 ps
-yosys run time and peak memory      65 minutes, 2.4 GB
-whole ``make synth``                83 minutes
+cells                               732,848
+area                                227,266 um2
+area after pre-placement buffering  236,766 um2
+setup WC                            +98.1 ps
+hold BC                             +10.8 ps
+yosys run time and peak memory      23 minutes, 2.4 GB
+whole ``make synth``                28 minutes
 =================================== =========================================
 
-The run was taken on the RTL with the regs bank split, the registered
-statistics skip, the export count restart and the registered ring busy bit.
-An 8-core machine was shared with a layout run and tests at a load average
-between 5 and 9. The run before it, on the RTL before those changes, gave
-710,255 cells, 224,379 um2, +116.1 ps and +11.6 ps in 67 minutes.
+The run was taken on the RTL with pulse blanking, on an 8-core machine with
+simulation builds beside it at a load average of 1 to 2.5.
 
-The worst setup path is now the Newton step of the scalar unit of ``qh_mgs``
-(``newton_step_q[0]`` to ``low1_q[23]``, +111.1 ps), followed by the state
-register of its controller (+113.9 ps) and the four-beat accumulator of
-``qh_bf`` (``u_bf/u_acc.acc[52]`` to ``acc[76]``, +116.1 ps). In this run
-every endpoint of ``qh_mvu`` meets setup. A run on the RTL before the
-statistics export and the engine rework missed by 5.6 ps in the first multiply
-stage of a ``qh_mvu`` lane, and the rework removed that stage. The lane
-(``mvu_lane``) meets setup in layout with +484.9 ps.
+The ten worst setup paths are all in ``qh_bf``: the four-beat accumulator
+(``u_bf/u_acc.acc[312]`` to ``u_acc.ser_sum[337]``, +98.1 ps) and the
+multiplier stage (``u_bf/u_array.sample_sum`` to ``u_cmac.k3``, +106.3 ps).
+Every endpoint of every other unit meets setup with more slack. The lane of
+``qh_mvu`` (``mvu_lane``) meets setup in layout with +484.9 ps.
 
 At the top every macro pin is driven by a flop, so the port-to-macro hold
 failures of the unit runs do not appear. The worst hold path runs from the
-staging rows of ``qh_wstore`` to the write data of a quiescent macro.
+beat register of ``qh_ingest`` (``u_frame.beat_data``) to the write data of a
+capture macro.
 
 ``make synth`` reports each unit of the full run.
 
 ======== ======= ========== ======
 unit     cells   area (um2) share
 ======== ======= ========== ======
-wstore   98,822  94,242     42.1%
-acm      126,886 51,983     23.2%
-bf       180,520 28,110     12.6%
-mvu      83,125  11,924     5.3%
-mgs      25,429  8,830      3.9%
-regs     56,886  8,300      3.7%
-ingest   48,546  7,658      3.4%
-proj     43,243  5,380      2.4%
+wstore   92,989  93,887     41.3%
+acm      131,329 52,488     23.1%
+bf       178,126 27,881     12.3%
+mvu      84,057  11,988     5.3%
+mgs      25,754  8,853      3.9%
+regs     58,996  8,525      3.8%
+ingest   49,253  7,764      3.4%
+proj     42,683  5,345      2.4%
 bfp      23,594  4,363      1.9%
-sched    12,184  1,541      0.7%
-dma      10,357  1,514      0.7%
-total    709,592 223,844
+blank    22,994  3,037      1.3%
+sched    12,637  1,611      0.7%
+dma      10,436  1,524      0.7%
+total    732,848 227,266
 ======== ======= ========== ======
 
 Units
@@ -1075,31 +1071,16 @@ After 400 quiet cycles it reads ``ID`` (which must read 0x51485246), writes
 Each Verilator step and the test are cut after ``GATE_TIMEOUT`` seconds
 (3,600) and then fail.
 
-The results below were taken with two jobs on a shared 8-core machine. The
-present netlist is the ``make synth`` run in the table of the full top
-above, and peak memory was not taken on it. The previous one is the run
-before the regs split and the export count change, the one before it the run
-taken before the lane and weight-store splits, and the earlier one the run
-taken before the statistics export, with the same top-level ports.
+The results below are from the ``make synth`` netlist in the table of the full
+top above, with two jobs (``GATE_JOBS``) on an 8-core machine with simulation
+builds beside them. Peak memory is the largest resident size of the run.
 
-============== =========== ======== ===========================================
-target         netlist     result   run time and peak memory
-============== =========== ======== ===========================================
-``gate-test``  present     passed   30 minutes, with layout and CI running
-``gate-reset`` present     passed   8 minutes
-``gate-test``  previous    passed   20 minutes, 3.0 GB
-``gate-reset`` previous    passed   7 minutes, 7.4 GB in the Icarus compile
-``gate-test``  before      passed   24 minutes, 3.9 GB
-``gate-reset`` before      passed   7 minutes, 7.4 GB in the Icarus compile
-``gate-test``  earlier     passed   23 minutes, 3.2 GB
-``gate-reset`` earlier     passed   5 minutes, 7.4 GB in the Icarus compile
-============== =========== ======== ===========================================
-
-The netlist before the splits holds 706,155 cells, of which 85,075 are
-flops, and 215 macros. ``gate-flat`` turns it into 1,648,750 gates in
-3 minutes. Verilating the units then takes 7.5 minutes (``qh_bf`` is the
-largest at 4.7 minutes and 3.0 GB allocated), compiling them 11 minutes, the
-top build one minute and the test itself 1.3 minutes.
+============== ======== =====================================================
+target         result   run time and peak memory
+============== ======== =====================================================
+``gate-test``  passed   8 minutes, 3.7 GiB
+``gate-reset`` passed   3.5 minutes, 7.3 GiB in the Icarus compile
+============== ======== =====================================================
 
 Not run
 -------
@@ -1109,14 +1090,6 @@ passed:
 
 - ``make pnr`` to the end of ``wstore_ram``, which passed global routing
   on the present RTL, and whose detailed routing was stopped for memory.
-- ``make synth``, ``make gate-test`` and ``make gate-reset`` on the present
-  RTL. The netlist of the tables above predates the wait limit of
-  memory-window reads in ``qh_regs``, the gating of the ``m_axi`` valids with
-  ``rst_n`` and the ring wrap by the size of its enable in ``qh_dma``, and
-  the later changes: ``IRQ_STATUS.WINDOW_TIMEOUT`` and VERSION 1.0 in
-  ``qh_regs``, the remap flags of ``qh_sched``, ``qh_wstore_bank`` and
-  ``qh_mgs``, the registered ``lock_loaded`` of ``qh_wstore_ram`` and the
-  registered read addresses of the vector files in ``qh_mvu``.
 - ``make gate-test`` with any test but ``beam_unloaded_zero`` or any seed
   but 1. No gate-level run has simulated delays, and the Verilator run has
   not used the platform's Verilog models of the combinational cells.

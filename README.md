@@ -101,9 +101,9 @@ through ccache where it is installed, with the cache in `build/ccache`.
 | look-direction gain against the double-precision projector | within 0.5 dB | 0.00 dB in all nine runs | `make test-long` |
 | worst norm of Q^H w' over norm of w | 2^-10 | 2^-11.5 | `make test-long` (solver_four) |
 | setup slack at the ASAP7 slow corner, each unit before placement | 0 ps or more | +100 ps worst (qh_bf), every unit met | `make -C syn synth-unit` |
-| full qh_top before placement: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 709,592 cells, 223,844 um2, +111.1 ps (qh_mgs Newton step), +11.6 ps, on the RTL before the latest changes to `qh_regs`, `qh_dma`, `qh_sched`, `qh_wstore`, `qh_mvu` and `qh_mgs` | `make synth` |
-| synthesized qh_top, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (30 minutes on a loaded machine) | `make gate-test` |
-| synthesized qh_top started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (8 minutes) | `make gate-reset` |
+| full qh_top before placement, on the RTL with pulse blanking: cells, area, setup at WC, hold at BC | setup and hold 0 ps or more | 732,848 cells, 227,266 um2, +98.1 ps (qh_bf accumulator), +10.8 ps | `make synth` |
+| the `make synth` netlist above, top-level test beam_unloaded_zero, seed 1, combinational cells from their Liberty functions | passes | passed (8 minutes) | `make gate-test` |
+| the `make synth` netlist above started from X in Icarus with the ASAP7 Verilog models, control outputs after reset | every one known | every one known (3.5 minutes) | `make gate-reset` |
 | pulse blanking, one steady interferer at 25 dB INR with DME pairs at 40 dB INR, 2,700 pairs a second: rank and suppression of the steady interferer | rank 1, -40 dB and within 1 dB of the run without pulses | blanking on: rank 2, -47.1 dB against -50.7 dB without pulses; blanking off: rank 2, -49.3 dB | `make test-long` (blank_dme_one_steady) |
 | pulse blanking, four steady interferers at 40, 30, 20 and 10 dB INR with the same pulses | rank 4, each within 1 dB of the run without pulses | rank 4; -61.4, -53.1, -40.5 and -35.4 dB against -54.1, -55.2, -39.6 and -35.4 dB | `make test-long` (blank_dme_four_steady) |
 | false blanks, noise only at T = 1.5, and one noise-like steady source at 30 dB INR at T = 8 | the specification's rates, 6.3e-3 and 3.4e-4 | 6.5e-3 and 3.6e-4 | `make test-long` (blank_false_noise, blank_false_steady) |
