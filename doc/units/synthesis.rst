@@ -51,8 +51,8 @@ BC (fast, 25 C, 0.77 V), each with the standard cells and the six memory
 macros.
 
 The full top is too large for one ABC run (about 700,000 cells), so it is
-synthesized with ``SYNTH_HIERARCHICAL = 1``. The twelve units of
-``TOP_UNITS`` are kept by their elaborated names (``qh_bf$qh_top.u_bf`` and so on, in
+synthesized with ``SYNTH_HIERARCHICAL = 1``. The twelve units of ``TOP_UNITS``
+are kept by their elaborated names (``qh_bf$qh_top.u_bf`` and so on, in
 ``SYNTH_KEEP_MODULES``), and ``SYNTH_MINIMUM_KEEP_SIZE`` is set above the size
 of any sub-unit, so every unit is flattened and mapped as in its own run.
 Keeping the sub-units as well is hardly faster and loses the optimization
@@ -121,8 +121,6 @@ simulation builds beside it at a load average of 1 to 2.5.
 The ten worst setup paths are all in ``qh_bf``: the four-beat accumulator
 (``u_bf/u_acc.acc[312]`` to ``u_acc.ser_sum[337]``, +98.1 ps) and the
 multiplier stage (``u_bf/u_array.sample_sum`` to ``u_cmac.k3``, +106.3 ps).
-Every endpoint of every other unit meets setup with more slack. The lane of
-``qh_mvu`` (``mvu_lane``) meets setup in layout with +484.9 ps.
 
 At the top every macro pin is driven by a flop, so the port-to-macro hold
 failures of the unit runs do not appear. The worst hold path runs from the
@@ -1028,12 +1026,11 @@ finish converting the netlist as 700,000 cell instances, so ``gate-flat``
 rewrites it with yosys first (``scripts/gate_flat`` and
 ``syn/gate_flat.tcl``) into ``build/gate/test/flat``, on every run:
 
-- The netlist is split into ``qh_top`` and its twelve units (``GATE_UNITS``
-  in the Makefile). Each unit is renamed after its RTL module
-  (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped
-  name of two parts loses its dot (the port ``snap.tags`` becomes
-  ``snap__tags``), because the library wrapper that Verilator writes cannot
-  carry an escaped name.
+- The netlist is split into ``qh_top`` and its twelve units (``GATE_UNITS`` in
+  the Makefile). Each unit is renamed after its RTL module
+  (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped name of two
+  parts loses its dot (the port ``snap.tags`` becomes ``snap__tags``), because
+  the library wrapper that Verilator writes cannot carry an escaped name.
 - The platform's RVT TT Liberty files of the AO, INVBUF, OA and SIMPLE
   groups are read without ``-lib``, so each combinational cell is replaced by
   the AND, OR and NOT gates of its Liberty ``function`` when the module is
