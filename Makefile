@@ -140,7 +140,8 @@ gate-inputs:
 # liberty function and verilates each unit alone into its own library, which
 # bounds the memory of one step. The flops keep dv/gate/asap7_dffhqx4.v,
 # because Verilator cannot read the UDP table of the platform model.
-GATE_UNITS := qh_acm qh_bf qh_bfp qh_blank qh_dma qh_ingest qh_mgs qh_mvu qh_proj qh_regs qh_sched qh_wstore
+# the units that make synth keeps as modules
+GATE_UNITS = $(addprefix qh_,$(shell sed -n 's/^TOP_UNITS = //p' syn/config.mk))
 GATE_JOBS ?= 2
 # at -O1 the flattened units compile about twenty times slower
 GATE_CFLAGS ?= -O0 -std=c++17

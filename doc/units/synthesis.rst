@@ -1027,10 +1027,11 @@ rewrites it with yosys first (``scripts/gate_flat`` and
 ``syn/gate_flat.tcl``) into ``build/gate/test/flat``, on every run:
 
 - The netlist is split into ``qh_top`` and its twelve units (``GATE_UNITS`` in
-  the Makefile). Each unit is renamed after its RTL module
-  (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped name of two
-  parts loses its dot (the port ``snap.tags`` becomes ``snap__tags``), because
-  the library wrapper that Verilator writes cannot carry an escaped name.
+  the Makefile, read from ``TOP_UNITS``). Each unit is renamed after its RTL
+  module (``qh_bf$qh_top.u_bf`` becomes ``qh_bf``), and every escaped name of
+  two parts loses its dot (the port ``snap.tags`` becomes ``snap__tags``),
+  because the library wrapper that Verilator writes cannot carry an escaped
+  name.
 - The platform's RVT TT Liberty files of the AO, INVBUF, OA and SIMPLE
   groups are read without ``-lib``, so each combinational cell is replaced by
   the AND, OR and NOT gates of its Liberty ``function`` when the module is
