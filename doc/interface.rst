@@ -885,7 +885,14 @@ no snapshot of the slot, m = 0      A + 5
 no snapshot of the slot, m > 0      A + 12 + 33m
 =================================== ==============
 
-Each blanked snapshot below the closing slot makes C 25 cycles earlier. Other
-marks in the half, an earlier close and row reads make it later, up to the end
-of the pass. C is never earlier than A + 5, so a write that takes effect by
-cycle A + 4 reaches every close of the half.
+A close that meets a start of its slot takes the rows without a snapshot of the
+slot, whether the slot has a snapshot or not, because the old window is read
+out before the start's snapshot is written. Each blanked snapshot below the
+closing slot makes C 25 cycles earlier. A close that takes the rows without a
+snapshot of its slot comes 8 cycles earlier still when the nearest snapshot
+below it is blanked, or 7 when the next snapshot below that blanked one is
+accumulated. Other marks in the half, a close of this half or an earlier one
+that is still in progress, an export still reading a slot that has a snapshot
+or a start in the half, and row reads only make C later, up to the end of the
+pass. C is never earlier than A + 5, so a write that takes effect by cycle
+A + 4 reaches every close of the half.
