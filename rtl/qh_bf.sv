@@ -18,8 +18,6 @@ module qh_bf
 );
 
   beat_tag_t in_tag;
-  logic in_spectrum;
-  logic abort_hit;
   logic abort_at_out;
 
   logic sum_valid;
@@ -44,37 +42,17 @@ module qh_bf
   assign wread.slot_hit = beat.slot_hit;
   assign wread.slot = beat.slot;
 
-  assign in_tag.beat = beat.beat;
-  assign in_tag.first = beat.channel == '0;
-  assign in_tag.last = beat.channel == channel_t'(NumChannels - 1);
-
-  // an abort counts only inside a spectrum and applies ahead of a beat
-  // presented in the same cycle
-  assign abort_hit = beat.abort && in_spectrum;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_spectrum <= 1'b0;
-    end else if (beat.valid && beat.sos) begin
-      in_spectrum <= 1'b1;
-    end else if (beat.valid && in_tag.last && beat.beat == beat_t'(BeatsPerChannel - 1)) begin
-      in_spectrum <= 1'b0;
-    end else if (beat.abort) begin
-      in_spectrum <= 1'b0;
-    end
-  end
-
-  // the abort reaches the hold after the last beam pair of every channel
-  // completed before it, and with the first pair of the next one
-  qh_bf_delay #(
-      .Width(1),
-      .Depth(AbortDelay),
-      .Resettable(1'b1)
-  ) u_abort_delay (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .in   (abort_hit),
-      .out  (abort_at_out)
+  // beat tag and abort
+  qh_bf_frame u_frame (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (beat.valid),
+      .beat_sos    (beat.sos),
+      .beat_channel(beat.channel),
+      .beat_beat   (beat.beat),
+      .beat_abort  (beat.abort),
+      .in_tag      (in_tag),
+      .abort_at_out(abort_at_out)
   );
 
   qh_bf_array u_array (

@@ -43,10 +43,12 @@ rtl/qh_blank.sv
 rtl/qh_bf_delay.sv
 rtl/qh_bf_cmac.sv
 rtl/qh_bf_tree.sv
+rtl/qh_bf_operand.sv
 rtl/qh_bf_array.sv
 rtl/qh_bf_acc.sv
 rtl/qh_bf_scale.sv
 rtl/qh_bf_out.sv
+rtl/qh_bf_frame.sv
 rtl/qh_bf.sv
 rtl/qh_wstore_bank.sv
 rtl/qh_wstore_stage.sv
