@@ -6,9 +6,11 @@ rtl/qh_ram_1r1w.sv
 rtl/qh_tri_lut.sv
 rtl/qh_acm_load.sv
 rtl/qh_acm_entry.sv
+rtl/qh_acm_lane_ctrl.sv
 rtl/qh_acm_lanes.sv
 rtl/qh_acm_rdport.sv
 rtl/qh_acm_ctrl.sv
+rtl/qh_acm_store.sv
 rtl/qh_acm.sv
 rtl/qh_acm_checker.sv
 rtl/qh_acm_bind.sv

@@ -11,7 +11,6 @@ module qh_acm
 
   localparam int unsigned AccDepth = NumSlots * TriRows;
   localparam int unsigned AccAddrWidth = $clog2(AccDepth);
-  localparam int unsigned AccRowWidth = $bits(acc_row_t);
 
   typedef logic [AccAddrWidth-1:0] acc_addr_t;
 
@@ -37,8 +36,6 @@ module qh_acm
   acc_addr_t pass_raddr;
   logic port_re;
   acc_addr_t port_raddr;
-  logic ram_re;
-  acc_addr_t ram_raddr;
   acc_row_t ram_rdata;
   logic ram_we;
   acc_addr_t ram_waddr;
@@ -175,20 +172,19 @@ module qh_acm
 
   // a port read takes the ram in the cycle after its grant and holds the pass
   assign stall = port_re;
-  assign ram_re = pass_re || port_re;
-  assign ram_raddr = port_re ? port_raddr : pass_raddr;
 
-  qh_ram_1r1w #(
-      .Width(AccRowWidth),
+  qh_acm_store #(
       .Depth(AccDepth)
-  ) u_ram (
-      .clk  (clk),
-      .re   (ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata)
+  ) u_store (
+      .clk       (clk),
+      .pass_re   (pass_re),
+      .pass_raddr(pass_raddr),
+      .port_re   (port_re),
+      .port_raddr(port_raddr),
+      .ram_rdata (ram_rdata),
+      .ram_we    (ram_we),
+      .ram_waddr (ram_waddr),
+      .ram_wdata (ram_wdata)
   );
 
 endmodule

@@ -42,6 +42,6 @@ bind qh_acm qh_acm_checker #(
     .ahead1_addr      (ahead1_addr),
     .ahead2_valid     (ahead2_valid),
     .ahead2_addr      (ahead2_addr),
-    .s0_valid         (u_lanes.s0_valid),
-    .s0_addr          (u_lanes.s0_tag.addr)
+    .s0_valid         (u_lanes.u_ctrl.s0_valid),
+    .s0_addr          (u_lanes.u_ctrl.s0_tag.addr)
 );

@@ -59,9 +59,11 @@ rtl/qh_wstore_read.sv
 rtl/qh_wstore.sv
 rtl/qh_acm_load.sv
 rtl/qh_acm_entry.sv
+rtl/qh_acm_lane_ctrl.sv
 rtl/qh_acm_lanes.sv
 rtl/qh_acm_rdport.sv
 rtl/qh_acm_ctrl.sv
+rtl/qh_acm_store.sv
 rtl/qh_acm.sv
 rtl/qh_sched_window.sv
 rtl/qh_sched_close.sv
