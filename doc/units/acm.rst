@@ -14,6 +14,18 @@ The unit also keeps the per-slot window state, raises a close when a window
 ends, and serves two read ports into the accumulators, one for ``qh_bfp`` and
 one for the covariance export. Port reads go ahead of the pass.
 
+The pass controller (``qh_acm_ctrl``) sequences the slots of a half, issues
+the rows and keeps the window state and the closes. The snapshot loader
+(``qh_acm_load``) fills the vector buffer, and ``qh_acm_rdport`` serves the two
+read ports. The lanes (``qh_acm_lanes``) are 16 entries (``qh_acm_entry``),
+each with the multiply, accumulate and magnitude of one lane, and the lane
+controller (``qh_acm_lane_ctrl``). The lane controller contains the triangle
+table, the valid bits and row tags of stages S0 to S4, the RAM addresses of
+the pass and the magnitude OR over the row and the slot. ``qh_acm_store``
+contains the accumulator RAM and the select that gives its read port to a
+port read in place of the pass. ``qh_acm`` and ``qh_acm_lanes`` contain only
+instances and wiring.
+
 Ports
 -----
 

@@ -8,10 +8,16 @@ sustained, in any pattern of gaps, and has no handshake toward ingest or the
 weight store. Output backpressure reaches the FIFO and nothing else. A
 spectrum that the FIFO cannot take whole is dropped at its first output beat.
 
-The datapath is 64 complex multiply lanes, one per beam and input
-of a beat, followed by an adder tree per beam, a four-beat accumulator, a
-serializer that sends one beam pair a cycle, a scaling stage and the output
-stage with the hold register, admission and the FIFO.
+The datapath is 64 complex multiply lanes (``qh_bf_cmac``), one per beam and
+input of a beat, followed by an adder tree per beam (``qh_bf_tree``), a
+four-beat accumulator with a serializer that sends one beam pair a cycle
+(``qh_bf_acc``), a scaling stage (``qh_bf_scale``) and the output stage with
+the hold register, admission and the FIFO (``qh_bf_out``). ``qh_bf_array``
+contains the lanes, the trees and ``qh_bf_operand``, which holds the row and
+weight registers, the operand pre-adds and the delay lines that align the
+samples, beat tags and shift words with the row and the beam sums. ``qh_bf_frame``
+tracks the open spectrum, forms the beat tag and delays the abort to the
+output stage. ``qh_bf`` and ``qh_bf_array`` contain only instances and wiring.
 
 Ports
 -----
