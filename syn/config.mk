@@ -123,9 +123,10 @@ endif
 # The flow repairs hold only on the global-route estimate. In qh_mgs the
 # routed parasitics took up to 17 ps off it, so its margin is 25 ps. qh_ingest_reduced
 # missed by 6.9 ps with no margin, on a flop to the write data of a capture
-# macro whose clock arrives 28 ps late, so its margin is 20 ps. The other
+# macro whose clock arrives 28 ps late, so its margin is 20 ps. qh_bfp missed
+# hold at BC by 0.7 ps with no margin, so its margin is 20 ps too. The other
 # designs repair to zero slack.
-HOLD_MARGIN = qh_mgs=25 qh_ingest_reduced=20
+HOLD_MARGIN = qh_mgs=25 qh_ingest_reduced=20 qh_bfp=20
 HOLD_MARGIN_PS = $(patsubst $(DESIGN_NICKNAME)=%,%,$(filter $(DESIGN_NICKNAME)=%,$(HOLD_MARGIN)))
 ifneq ($(HOLD_MARGIN_PS),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_PS)
